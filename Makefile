@@ -1,0 +1,205 @@
+# bihamr-DDNP build and checks
+
+.DEFAULT_GOAL := help
+SHELL := /bin/bash
+
+# Design
+TOP := bhr_ddnp
+RTL_LIST := rtl/bhr_ddnp.f
+INCLUDES := rtl/lib
+MACROS := fakeregfile_64x64
+MODELS := $(sort $(wildcard dv/models/*.sv))
+WAIVERS := rtl/lint_waivers.vlt
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.vlt
+SV_FILES = $(sort $(shell find rtl dv -name '*.sv'))
+
+# Modules of the design, which start from a random state in simulation
+RTL_MODULES = $(filter-out %_pkg,$(basename $(notdir $(filter %.sv,$(shell \
+  sed -e 's://.*::' $(RTL_LIST) 2>/dev/null)))))
+
+# Run settings
+BUILD := build
+SEED ?= 1
+TEST_TIMEOUT ?= 600
+JOBS ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
+PYTHON ?= python3
+STUDY_ARGS ?=
+ACCURACY_ARGS ?=
+
+# Units whose mutants run in CI
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_TIMEOUT ?= 600
+
+include tools/tools.mk
+include dv/tests.mk
+include dv/unit.mk
+
+ifeq ($(filter $(SIM),$(SIMULATORS)),)
+$(error SIM=$(SIM) is not one of: $(SIMULATORS))
+endif
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+# Fields of a test entry name:tbtop:plusargs
+ALL_TESTS := $(strip $(TESTS) $(UNIT_TESTS))
+test_fields = $(subst :, ,$(1))
+test_name = $(word 1,$(call test_fields,$(1)))
+test_top = $(word 2,$(call test_fields,$(1)))
+test_args = $(subst $(comma), ,$(subst $(space),:,$(wordlist 3,$(words \
+  $(call test_fields,$(1))),$(call test_fields,$(1)))))
+TEST_NAMES := $(foreach test,$(ALL_TESTS),$(call test_name,$(test)))
+TEST_TOPS := $(sort $(foreach test,$(ALL_TESTS),$(call test_top,$(test))))
+
+ifneq ($(words $(TEST_NAMES)),$(words $(sort $(TEST_NAMES))))
+$(error a test name is listed twice in dv/tests.mk or dv/unit.mk)
+endif
+
+SIM_DIR := $(BUILD)/sim/$(SIM)$(if $(COVERAGE),-coverage)
+TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
+COVERAGE_DIR := $(BUILD)/coverage
+
+.PHONY: help lint lint-verilator lint-slang lint-format format elab test coverage \
+  mutants study accuracy synth pnr versions clean FORCE
+
+help:
+	@echo "Targets:"
+	@echo "  lint        Verilator -Wall, slang and the Verible format check"
+	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
+	@echo "  test-NAME   one test"
+	@echo "  coverage    the tests under Verilator with line and user coverage"
+	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
+	@echo "  study       the detector study"
+	@echo "  accuracy    the accuracy check (ACCURACY_ARGS)"
+	@echo "  format      reformat rtl/ and dv/ in place"
+	@echo "  versions    print the tool versions"
+	@echo "  synth, pnr  not yet set up"
+	@echo "Simulators (SIM): $(SIMULATORS)"
+
+# Lint
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator: $(RTL_LIST)
+	@echo "Verilator lint of $(TOP)"
+	$(lint_verilator_cmd)
+
+lint-slang: $(RTL_LIST)
+	@echo "slang lint of $(TOP)"
+	$(lint_slang_cmd)
+
+lint-format:
+	@echo "Format check of $(words $(SV_FILES)) files"
+	@status=0; for file in $(SV_FILES); do \
+	  $(format_check_cmd) $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
+	done; exit $$status
+
+format:
+	$(format_fix_cmd) $(SV_FILES)
+
+# Elaboration
+elab: $(RTL_LIST)
+	@mkdir -p $(BUILD)/elab
+	@echo "Elaborating $(TOP) for synthesis"
+	@set -o pipefail; $(elab_cmd) 2>&1 | tee $(BUILD)/elab/elab.log
+
+# Testbench builds
+# A build always records its outcome, so that the tests of the other testbenches still run.
+$(SIM_DIR)/%/build.status: $(RTL_LIST) FORCE
+	@mkdir -p $(@D)
+	@echo "Building $* ($(SIM))"
+	@lists=($(wildcard dv/*/$*.f)); \
+	if [ $${#lists[@]} -ne 1 ]; then \
+	  echo "no single file list dv/*/$*.f" > $@; \
+	  echo "FAIL  build of $*: no single file list dv/*/$*.f"; \
+	elif $(call sim_build_$(SIM),$*,$(@D),$(firstword $(wildcard dv/*/$*.f))) \
+	    > $(@D)/build.log 2>&1; then \
+	  echo ok > $@; \
+	else \
+	  echo "see $(@D)/build.log" > $@; \
+	  echo "FAIL  build of $*, see $(@D)/build.log"; \
+	  tail -n 20 $(@D)/build.log; \
+	fi
+
+# Test runs
+define test_rule
+$(TEST_DIR)/$(1).result: $(SIM_DIR)/$(2)/build.status FORCE
+	@mkdir -p $(TEST_DIR)
+	@tools/run_test.sh $(1) $(SIM_DIR)/$(2)/build.status $(TEST_DIR)/$(1).log $$@ \
+	  $(TEST_TIMEOUT) '$(sim_fail_re_$(SIM))' -- \
+	  $(call sim_run_$(SIM),$(2),$(SIM_DIR)/$(2),$(wildcard dv/*/$(2).f),$(3),$(abspath \
+	  $(TEST_DIR)/$(1).dat))
+endef
+$(foreach test,$(ALL_TESTS),$(eval $(call test_rule,$(call test_name,$(test)),$(call \
+  test_top,$(test)),$(call test_args,$(test)))))
+
+# Summary of the listed results
+summarize = pass=0; fail=0; \
+  for name in $(1); do \
+    result=$$(head -n 1 $(TEST_DIR)/$$name.result 2>/dev/null || echo "no result"); \
+    case "$$result" in \
+      passed*) pass=$$((pass + 1)) ;; \
+      *) fail=$$((fail + 1)); echo "failed: $$name ($$result)" ;; \
+    esac; \
+  done; \
+  echo "$$pass passed, $$fail failed"; \
+  [ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+test: $(RTL_LIST)
+ifeq ($(TEST_NAMES),)
+	@echo "No test is listed in dv/tests.mk or dv/unit.mk"
+	@echo "0 passed, 0 failed"
+	@exit 1
+else
+	@echo "Running $(words $(TEST_NAMES)) tests of $(words $(TEST_TOPS)) testbenches" \
+	  "($(SIM), $(JOBS) jobs, seed $(SEED))"
+	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_NAMES)))
+	@$(MAKE) --no-print-directory -j$(JOBS) \
+	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_NAMES)))
+	@$(call summarize,$(TEST_NAMES))
+endif
+
+test-%: $(RTL_LIST)
+	@if [ -z "$(filter $*,$(TEST_NAMES))" ]; then echo "No test named $*"; exit 1; fi
+	@rm -f $(TEST_DIR)/$*.result
+	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
+	@$(call summarize,$*)
+
+# Coverage
+coverage:
+	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
+	@mkdir -p $(COVERAGE_DIR)
+	@set -o pipefail; $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; status=$$?; \
+	data=($(BUILD)/test/verilator-coverage/*.dat); \
+	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
+	$(call coverage_report_cmd,$(COVERAGE_DIR)/annotated,$(COVERAGE_DIR)/merged.dat,$(strip \
+	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) | tee $(COVERAGE_DIR)/summary.txt; \
+	echo "Annotated sources are in $(COVERAGE_DIR)/annotated"; \
+	exit $$status
+
+# Mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --sim $(SIM)
+
+# Numerical model
+study:
+	$(PYTHON) dv/py/study.py $(STUDY_ARGS)
+
+accuracy:
+	$(PYTHON) dv/py/accuracy.py $(ACCURACY_ARGS)
+
+# Physical flow
+synth pnr:
+	@echo "make $@: not yet set up"
+	@exit 1
+
+versions:
+	@$(version_cmd)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,8 @@
+`verilator_config
+
+// The last macro tile is padded past WIDTH, and its spare read bits are left open.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/bhr_ram_1r1w.sv" -match "*rdata_padded*"
+
+// The last stage shifts on the clock and drives the asynchronous resets downstream. The
+// disable condition of every assertion also counts as a synchronous use of that reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/bhr_rst_sync.sv" -match "*sync_q*"
