@@ -53,8 +53,11 @@ module bhr_ddnp
   logic [1:0]      buf_release;
 
   // Candidate records for adaptation
+  // verilator lint_off UNUSEDSIGNAL
+  // Adaptation, which consumes them, is not built yet.
   logic      cand_valid;
   bhr_cand_t cand;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Snapshots
   logic      snap_load;

@@ -82,7 +82,6 @@ package bhr_pkg;
   localparam int unsigned RLS_MEAN_W = 24;
   localparam int unsigned RLS_MEAN_FRAC = 14;
   localparam int unsigned RLS_P_W = 32;
-  localparam int unsigned RLS_FIELDS = 9;
   localparam int unsigned FIELD_W = 4;
 
   // Lane pipeline offsets from slot start, in cycles
