@@ -1,0 +1,178 @@
+bhr_lane
+========
+
+A lane runs one slot at a time. A slot holds four jobs of 64 trellis steps each: the forward acquisition FA, the forward recursion F, the backward acquisition BA and the backward recursion B. Every job has its own branch metric unit and its own recursion engine, and all four advance one radix-2 step per cycle in lockstep. F writes the forward metrics of its window into the alpha buffer. B reads them back in reverse order and hands alpha, beta and the branch costs of every bit to the LLR former, which returns one ``bhr_llr_t`` per cycle, bit 63 first. The block has two lanes, and the ingress gives them alternate positions.
+
+The unit is ``bhr_lane`` with two submodules. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (224 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``slot_start_i``, ``slot_i``
+     - in
+     - One-cycle pulse that starts a slot, with its jobs. Slots of a lane are at least 64 cycles apart
+   * - ``rec_i[stream]``
+     - in
+     - Record of step c of every stream in cycle T + 12 + c, for c = 0 to 63 (T is the cycle of ``slot_start_i``)
+   * - ``snap_i[parity]``
+     - in
+     - Detector snapshots, read by the BMUs and for the output scale SO
+   * - ``win_valid_o``, ``win_o``
+     - out
+     - Window descriptor of the B job, once per slot, ``empty`` set when B is not valid
+   * - ``llr_valid_o``, ``llr_idx_o``, ``llr_o``
+     - out
+     - B results, index 63 down to 0 on 64 consecutive cycles, including the padding bits of a short window
+
+Slot timing
+-----------
+
+Every slot follows one fixed timetable, whatever its jobs. Nothing inside a slot stalls. The table counts cycles from the slot start T.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Event
+   * - T
+     - Jobs latched, SO of the B job latched from ``snap_i[b_parity]``
+   * - T + 12 + c
+     - Record of step c enters the BMUs with the job parities, which switch at T + 12
+   * - T + 20 + c
+     - Branch costs and the a-priori term of step c leave the BMUs
+   * - T + 21 + c
+     - Recursion step c in all four engines. F writes alpha[c] for c up to 62, B reads alpha[62 - c] for c up to 62
+   * - T + 28
+     - ``win_valid_o`` high
+   * - T + 29 + c
+     - ``llr_valid_o`` high with index 63 - c
+   * - T + 85
+     - End states of FA and BA valid and held for the next slot
+
+The last LLR of a window (index 0) leaves at T + 92. With input and output at full rate, the merge returns the window buffer 32 cycles after index 0 arrives, so the credit is back at T + 124. The slot that needs the buffer again starts at T + 128, which leaves four cycles for the ingress to turn the credit into a slot start.
+
+The descriptor comes exactly one cycle before index 63 of its window. At back-to-back slots that is the cycle in which index 0 of the previous window leaves, so the merge must take the descriptor and that last LLR in one cycle. An empty descriptor is sent at the same offset and no LLRs follow it.
+
+Recursion engines
+-----------------
+
+An engine first registers the 32 branch costs from its BMU together with the 16 differences of the two costs that enter each state. For the forward direction these are gamma({1, s}) - gamma({0, s}), and for the backward direction gamma({s, 1}) - gamma({s, 0}). In the step cycle each state forms both sums (metric plus cost) and, in parallel, the decision sum (metric one minus metric zero plus the cost difference). The sign bit of the decision sum, taken modulo 2^14, selects the smaller candidate, and a tie takes the candidate whose new bit is 0. The loop is therefore one three-input add, one select and the start and hold multiplexers.
+
+At step 0 the engine starts from the metrics given below instead of its register. This is the only point where an engine reads another, and it lets F and B take the acquisition end states in the cycle that FA and BA restart from zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Engine
+     - Metrics entering step 0
+   * - FA, BA
+     - All zero
+   * - F
+     - End state of FA in the lane's previous slot when ``f_from_acq``, else all zero
+   * - B
+     - End state of BA in the lane's previous slot when ``b_from_acq``, else all zero
+
+An engine steps only while its job is valid and otherwise holds its register. The hold keeps the acquisition end states for any time between slots, so F and B need no copy of them. The hold is local to each engine. No enable reaches the BMUs, the alpha buffer or the LLR former.
+
+Alpha buffer
+------------
+
+F writes alpha[k], the metrics entering step k, at step k. Entry k holds alpha[k] in one direction and entry 63 - k in the other, and the direction flips with every slot that runs an F job. B reads the window that the previous F job wrote, so it reads in that job's direction and finds alpha[62 - c] in the entry that the current F job writes at step c + 1. B reads it at step c, one cycle ahead of that write and one cycle ahead of its own use.
+
+alpha[63] is never written to the RAM. F stores it in a register at step 63, and B takes it from there at step 0. At back-to-back slots the RAM entry of alpha[63] would otherwise be written in the last cycle of one slot and needed in the first cycle of the next, which leaves no legal read cycle. With this rule a read and a write of one entry never fall in the same cycle, and every read falls after the write it needs.
+
+LLR former
+----------
+
+The former is a pipeline of eight register stages with one add or one multiply at most per stage. It carries the bit index and the B record fields (``y``, ``erase``, ``known``, ``gap``) along with the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 55 35
+
+   * - Stage
+     - Operation
+     - Result width
+   * - 1
+     - Capture alpha (from the RAM or the alpha[63] register), beta entering the B step, the 32 costs and a_s
+     - 14-bit metrics
+   * - 2
+     - alpha' = alpha - alpha(0) and beta' = beta - beta(0), modulo 2^14, read as signed
+     - 14 bits signed
+   * - 3
+     - M(p) = alpha'(p[4:1]) + gamma(p) + beta'(p[3:0])
+     - 16 bits signed
+   * - 4
+     - Minimum of four for each quarter, separately over p[0] = 0 and p[0] = 1
+     - 16 bits signed
+   * - 5
+     - Minimum of the four quarter minima
+     - 16 bits signed
+   * - 6
+     - APP = min1 - min0, ext = APP - a_s and abs(APP), side by side
+     - 17 and 18 bits
+   * - 7
+     - ext * SO + 512 and abs(APP) * SO + 512, shifted right by 10
+     - 17 and 15 bits
+   * - 8
+     - Clamp the LLR to -31 to +31 and the magnitude to 63, merge the record fields
+     - ``bhr_llr_t``
+
+Each minimum of four is formed with all six comparisons in parallel and one select. The hard decision is the sign of APP.
+
+SO belongs to the window. The lane latches it at the slot start, and the former moves it into the scaling stage when index 63 of a window enters stage 6. The next slot can latch a new SO while the previous window still drains, and the window keeps its own value.
+
+Control state and reset
+-----------------------
+
+The control state is reset by ``rst_ni``: the latched jobs, the slot lead-in counter, the BMU parities, the step counter, the engine run flags, the start selects, the alpha directions, the LLR valid pipeline and ``win_valid_o``. The metric registers, the cost registers, the alpha register, the latched SO and the LLR data stages are datapath and have no reset. Nothing depends on their value before the first slot that uses them.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Assertion
+     - Checks
+   * - ``SlotSpacing_A``
+     - Slots of the lane start at least 64 cycles apart
+   * - ``SlotKnown_A``, ``SlotStartKnown_A``, ``ScaleKnown_A``
+     - The slot pulse is known, and the jobs and the SO of a B job are known at a slot start
+   * - ``WindowEmpty_A``
+     - The descriptor is empty exactly when B is not valid
+   * - ``ForwardStart_A``, ``BackwardStart_A``
+     - ``f_from_acq`` and ``b_from_acq`` come only with their job and after a slot that ran FA or BA
+   * - ``AlphaSource_A``
+     - A valid B job follows a slot that ran F
+   * - ``AlphaCollision_A``
+     - No read and write of one alpha entry in one cycle
+   * - ``AlphaReadOrder_A``, ``AlphaLastOrder_A``
+     - Every alpha read, and the alpha[63] register, holds the window of the previous F job: written before the read and not yet overwritten
+   * - ``MetricSpread_A``
+     - The spread of every engine's metrics stays below 2^13
+   * - ``MetricKnown_A``, ``RunKnown_A``
+     - Engine metrics and run flags are known once the engine has run
+   * - ``WinLeadsLlr_A``, ``LlrFirst_A``
+     - A non-empty descriptor is followed in the next cycle by index 63, and index 63 always follows one
+   * - ``LlrOrder_A``
+     - Indices run 63 down to 0 on consecutive cycles
+   * - ``InputKnown_A``, ``OutputKnown_A``, ``LlrRange_A``
+     - The former takes and gives known values while valid, and no LLR is -32
+
+Cover points record back-to-back slots with a B job, F and B starting from an acquisition, and an alpha read in a cycle with a write.
+
+Synthesis
+---------
+
+At the ASAP7 slow corner the lane without its four BMUs comes to about 23,000 cells, 6,100 of them registers, and meets the 1.667 ns period. One engine alone meets it with wide margin, and the longest path of the lane is the SO multiply of stage 7.
