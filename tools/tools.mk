@@ -62,3 +62,34 @@ VERSION_TOOLS = $(POPPY) $(GATESYN) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT)
 version_cmd = status=0; for tool in $(VERSION_TOOLS); do \
   if command -v $$tool > /dev/null; then printf '%s: ' $$tool; $$tool --version 2>&1 | head -n 1; \
   else echo "$$tool: not found"; status=1; fi; done; exit $$status
+
+# Synthesis
+# The ASAP7 RVT cells at the slow corner, then the register-file macro, whose library is
+# read last because the first library sets the time unit (ps).
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+MACRO_LIBS = $(foreach macro,$(MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+MACRO_LEFS = $(foreach macro,$(MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+
+# Cells that the platform bars from use
+ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_THREADS ?= $(TOOL_THREADS)
+SYNTH_PATHS ?= 5
+SYNTH_EFFORT ?= medium
+
+# The Makefile sets SYNTH_DIR, SYNTH_SDC, SYNTH_RESET, SYNTH_UNITS (name=module) and
+# SYNTH_PARAMS (top parameters as NAME=VALUE).
+synth_cmd = TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl \
+  -top $(TOP) -list $(RTL_LIST) $(addprefix -include ,$(INCLUDES)) \
+  $(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),-lib $(lib)) \
+  $(foreach lef,$(ASAP7_LEFS) $(MACRO_LEFS),-lef $(lef)) -rc $(ASAP7_DIR)/setRC.tcl \
+  -dont_use '$(ASAP7_DONT_USE)' -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) \
+  -reset $(SYNTH_RESET) -effort $(SYNTH_EFFORT) -paths $(SYNTH_PATHS) \
+  $(addprefix -unit ,$(SYNTH_UNITS)) $(addprefix -param ,$(SYNTH_PARAMS))
+
+# Summary lines of a synthesis log
+synth_notes_re := \[(FLOW-040|FLOW-042|PROOF-001)\]
