@@ -76,7 +76,8 @@ help:
 	@echo "  accuracy    the accuracy check (ACCURACY_ARGS)"
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
-	@echo "  synth, pnr  not yet set up"
+	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
+	@echo "  pnr         not yet set up"
 	@echo "Simulators (SIM): $(SIMULATORS)"
 
 # Lint
@@ -191,9 +192,26 @@ study:
 accuracy:
 	$(PYTHON) dv/py/accuracy.py $(ACCURACY_ARGS)
 
-# Physical flow
-synth pnr:
-	@echo "make $@: not yet set up"
+# Synthesis
+SYNTH_DIR := $(BUILD)/synth
+synth: SYNTH_SDC := syn/constraints.sdc
+synth: SYNTH_RESET := rst_ni
+synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu lane_acs=bhr_lane_acs \
+  lane_llr=bhr_lane_llr merge=bhr_merge coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
+synth: $(RTL_LIST)
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.v $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/run.json
+	@echo "Synthesizing $(TOP) at the slow corner into $(SYNTH_DIR) ($(SYNTH_THREADS) threads)"
+	@start=$$(date +%s); set -o pipefail; \
+	$(synth_cmd) 2>&1 | tee $(SYNTH_DIR)/synth.log; status=$$?; \
+	echo "wall time $$(( $$(date +%s) - start )) s" | tee -a $(SYNTH_DIR)/summary.rpt; \
+	if [ $$status -ne 0 ]; then echo "Synthesis failed, see $(SYNTH_DIR)/synth.log"; exit 1; fi; \
+	grep -E '$(synth_notes_re)' $(SYNTH_DIR)/synth.log; \
+	cat $(SYNTH_DIR)/units.rpt
+
+# Layout
+pnr:
+	@echo "make pnr: the layout flow is not set up yet"
 	@exit 1
 
 versions:
