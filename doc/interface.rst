@@ -198,7 +198,7 @@ For every step k and pattern p:
 
 #. n0 = 4 y[k] - m0, n1 = 4 y[k-1] - m1, n2 = 4 y[k-2] - m2. When y[k-1] lies before the sector's first bit, n1 = 0. When y[k-2] does, n2 = 0.
 #. q = t1 n1 + t2 n2.
-#. e = n0 - ((q + 512) >>> 10), and E = min(|e|, 4095).
+#. e = 8 n0 - ((q + 64) >>> 7), the whitened error with five fraction bits, and E = min(|e|, 8191).
 #. s = E * E.
 #. cost = min(C, ((s * rm) >> rs) + lterm), with C = ``COST_CAP``.
 
@@ -245,16 +245,16 @@ Constants
      - Value
      - Meaning
    * - ``COST_D``
-     - 5
+     - 7
      - Cost unit 2^-D nats
    * - ``COST_CAP`` (C)
-     - 1023
-     - Channel cost cap
+     - 4095
+     - Channel cost cap (32 nats)
    * - ``APRI_CAP`` (A)
-     - 1024
-     - A-priori term cap
+     - 4096
+     - A-priori term cap (32 nats)
    * - ``METRIC_W`` (w)
-     - 14
+     - 16
      - State metric width
 
 The fixed-point study in *Fixed-point study* sets these.
@@ -306,7 +306,7 @@ The detector coefficients of a copy follow from its fields whenever the copy is 
 * with V = ``VAR``, msb = floor(log2 V) (0 when V = 0), and i the seven bits of V just below its msb (bits msb-1 to msb-7, zero-filled below bit 0):
 
   * rm = RECIP[i] = round(2^16 / (256 + 2i + 1));
-  * rs = clamp(msb + 5 - D, 0, 31);
+  * rs = clamp(msb + 11 - D, 0, 31);
   * lterm = clamp((LN[i] + (msb - 8) * KLN2 + 8) >>> 4, 0, 1023);
   * LN[i] = round(2^(D+3) * ln((256 + 2i + 1) / 256)), KLN2 = round(2^(D+3) * ln 2).
 
@@ -346,7 +346,7 @@ An initialization pass runs after every reset and on ``CMD.INIT``. It loads both
 * M0 = (g0 a[k] + g1 a[k-1] + g2 a[k-2]) * 2^14 for the bits p[0], p[1], p[2], and likewise M1 from p[1], p[2], p[3] and M2 from p[2], p[3], p[4], with g from ``PR_TARGET``;
 * T1 = T2 = 0, VAR = ``INIT_VAR``, P11 = P22 = ``INIT_DELTA``, P12 = 0.
 
-During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible. The pass takes fewer than 200 cycles.
+The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle, so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible. The pass takes fewer than 200 cycles.
 
 Sector status
 -------------
@@ -385,8 +385,8 @@ Registers are 32 bits wide at word addresses. An access to an unmapped address, 
    * - 0x008
      - ``LLR_SCALE``
      - RW
-     - 0x0040_0100
-     - [9:0] ``SA``, a-priori scale, four fraction bits; [23:16] ``SO``, output scale, ten fraction bits (captured per sector)
+     - 0x0010_0400
+     - [11:0] ``SA``, a-priori scale, four fraction bits; [23:16] ``SO``, output scale, ten fraction bits (captured per sector). The reset values give a-priori and output LLRs of 0.5 nat an LSB
    * - 0x00C
      - ``PR_TARGET``
      - RW
@@ -395,7 +395,7 @@ Registers are 32 bits wide at word addresses. An access to an unmapped address, 
    * - 0x010
      - ``INIT_VAR``
      - RW
-     - 0x01_2000
+     - 0x00_8378
      - [23:0] variance loaded by initialization, eight fraction bits
    * - 0x014
      - ``INIT_DELTA``
@@ -448,7 +448,7 @@ Registers are 32 bits wide at word addresses. An access to an unmapped address, 
      - 
      - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag
 
-Field indices 9 to 15 of the windows are unmapped. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment.
+Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment.
 
 Requests that meet
 ------------------

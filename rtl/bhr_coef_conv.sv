@@ -35,7 +35,8 @@ module bhr_coef_conv
 
   // Variance normalization
   localparam int unsigned MsbW = $clog2(VAR_W);
-  localparam int unsigned RsBias = 5;
+  // Five, plus two for every fraction bit of the whitened error beyond Q.2
+  localparam int unsigned RsBias = 5 + 2 * (ERR_FRAC - 2);
   localparam int unsigned ShiftSumW = MsbW + 3;
   localparam int unsigned LogW = CONV_KLN2_W + MsbW + 2;
   localparam int unsigned LogScaledW = LogW - CONV_LN_FRAC;

@@ -51,15 +51,16 @@ package bhr_pkg;
   localparam int unsigned CONV_IDX_W = 7;
   localparam int unsigned CONV_LN_FRAC = 4;
 
-  // Branch cost arithmetic
+  // Branch cost arithmetic, set by the fixed-point study
   localparam int unsigned NOISE_W = 12;
-  localparam int unsigned ERR_MAG_W = 12;
-  localparam int unsigned COST_D = 5;
-  localparam int unsigned COST_CAP = 1023;
-  localparam int unsigned APRI_CAP = 1024;
-  localparam int unsigned METRIC_W = 14;
+  localparam int unsigned ERR_FRAC = 5;
+  localparam int unsigned ERR_MAG_W = 13;
+  localparam int unsigned COST_D = 7;
+  localparam int unsigned COST_CAP = 4095;
+  localparam int unsigned APRI_CAP = 4096;
+  localparam int unsigned METRIC_W = 16;
   localparam int unsigned GAMMA_W = $clog2(COST_CAP + APRI_CAP + 1);
-  localparam int unsigned SA_W = 10;
+  localparam int unsigned SA_W = 12;
   localparam int unsigned SA_FRAC = 4;
   localparam int unsigned SO_W = 8;
   localparam int unsigned SO_FRAC = 10;
@@ -68,12 +69,12 @@ package bhr_pkg;
   localparam int unsigned APPMAG_MAX = 63;
 
   // Reset values of the programmable datapath controls
-  localparam logic [SA_W-1:0] SA_RESET = 10'd256;
-  localparam logic [SO_W-1:0] SO_RESET = 8'd64;
+  localparam logic [SA_W-1:0] SA_RESET = 12'd1024;
+  localparam logic [SO_W-1:0] SO_RESET = 8'd16;
   localparam logic signed [SAMPLE_W-1:0] PR_G0_RESET = 8'sd16;
   localparam logic signed [SAMPLE_W-1:0] PR_G1_RESET = 8'sd32;
   localparam logic signed [SAMPLE_W-1:0] PR_G2_RESET = 8'sd16;
-  localparam logic [VAR_W-1:0] INIT_VAR_RESET = 24'd73728;
+  localparam logic [VAR_W-1:0] INIT_VAR_RESET = 24'd33656;
   localparam logic [31:0] INIT_DELTA_RESET = 32'h0001_0000;
 
   // Full-precision RLS state formats

@@ -97,8 +97,8 @@ def render(cost_d, command):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("cost_d", nargs="?", type=int, default=5,
-                        help="cost unit exponent D (cost unit 2^-D nats), default 5")
+    parser.add_argument("cost_d", nargs="?", type=int, default=7,
+                        help="cost unit exponent D (cost unit 2^-D nats), default 7")
     parser.add_argument("-o", "--output", default="rtl/bhr_conv_pkg.sv",
                         help="package file to write, default rtl/bhr_conv_pkg.sv")
     args = parser.parse_args()
