@@ -248,13 +248,13 @@ Constants
      - 7
      - Cost unit 2^-D nats
    * - ``COST_CAP`` (C)
-     - 4095
-     - Channel cost cap (32 nats)
+     - 2047
+     - Channel cost cap (16 nats)
    * - ``APRI_CAP`` (A)
-     - 4096
-     - A-priori term cap (32 nats)
+     - 2048
+     - A-priori term cap (16 nats)
    * - ``METRIC_W`` (w)
-     - 16
+     - 15
      - State metric width
 
 The fixed-point study in *Fixed-point study* sets these.

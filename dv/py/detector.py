@@ -37,9 +37,9 @@ NEXT_ONE = NEXT_ZERO | 1
 class Params:
     # D, C, A, w, S_a and S_o
     cost_shift: int = 7
-    cost_cap: int = 4095
-    prior_cap: int = 4096
-    metric_bits: int = 16
+    cost_cap: int = 2047
+    prior_cap: int = 2048
+    metric_bits: int = 15
     prior_scale: int = 1024
     output_scale: int = 16
 

@@ -65,7 +65,7 @@ def caps(metric_bits, split):
 def scales_for(cost_shift, lsb_nats):
     """S_o for an output LSB in nats, and the S_a that reads LLRs back on the same scale."""
     output_scale = min(255, max(1, round((1 << detector.SCALE_SHIFT) / ((1 << cost_shift) * lsb_nats))))
-    prior_scale = min(1023, round(16 * (1 << detector.SCALE_SHIFT) / output_scale))
+    prior_scale = min(4095, round(16 * (1 << detector.SCALE_SHIFT) / output_scale))
     return output_scale, prior_scale
 
 
