@@ -70,7 +70,7 @@ package bhr_csr_pkg;
   typedef struct packed {
     logic [7:0] reserved1;
     logic [SO_W-1:0] so;
-    logic [5:0] reserved0;
+    logic [15-SA_W:0] reserved0;
     logic [SA_W-1:0] sa;
   } bhr_csr_llr_scale_t;
 
