@@ -33,6 +33,10 @@ module bhr_ingress
   localparam int unsigned PosWidth = 8;
   localparam int unsigned TableDepth = 2 * RING_POSITIONS;
   localparam int unsigned Lanes = 2;
+  // Highest position the intake may claim after reset
+  localparam logic [PosWidth-1:0] FreeLimitReset = PosWidth'(2);
+  // Positions ahead of the writer that the intake checks, up to two sector ends
+  localparam int unsigned FreeAhead = 2 * (PAD_POSITIONS + 1) + 1;
 
   logic [PosWidth-1:0] wpos;
   bhr_win_t [TableDepth-1:0] win;
@@ -41,6 +45,7 @@ module bhr_ingress
   logic [PosWidth-1:0] end_pos;
   logic end_parity;
   logic [PosWidth-1:0] free_limit;
+  logic [FreeAhead-1:0] free_ahead;
   logic [1:0] holdoff;
   logic wr_en;
   logic [STORE_ADDR_W-1:0] wr_addr;
@@ -55,8 +60,10 @@ module bhr_ingress
 
   // Intake, framing and store writes
   bhr_ingress_intake #(
-      .PosWidth  (PosWidth),
-      .TableDepth(TableDepth)
+      .PosWidth      (PosWidth),
+      .TableDepth    (TableDepth),
+      .FreeAhead     (FreeAhead),
+      .FreeLimitReset(FreeLimitReset)
   ) u_intake (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -71,6 +78,7 @@ module bhr_ingress
       .snap_parity_o(snap_parity_o),
       .ev_o         (ev_o),
       .free_limit_i (free_limit),
+      .free_ahead_i (free_ahead),
       .holdoff_i    (holdoff),
       .wpos_o       (wpos),
       .win_o        (win),
@@ -85,8 +93,10 @@ module bhr_ingress
 
   // Slot schedule
   bhr_ingress_sched #(
-      .PosWidth  (PosWidth),
-      .TableDepth(TableDepth)
+      .PosWidth      (PosWidth),
+      .TableDepth    (TableDepth),
+      .FreeAhead     (FreeAhead),
+      .FreeLimitReset(FreeLimitReset)
   ) u_sched (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -98,6 +108,7 @@ module bhr_ingress
       .end_parity_i (end_parity),
       .buf_release_i(buf_release_i),
       .free_limit_o (free_limit),
+      .free_ahead_o (free_ahead),
       .holdoff_o    (holdoff),
       .slot_start_o (slot_start_o),
       .slot_o       (slot_o),

@@ -5,8 +5,10 @@
 module bhr_ingress_intake
   import bhr_pkg::*;
 #(
-    parameter int unsigned PosWidth   = 8,
-    parameter int unsigned TableDepth = 16
+    parameter int unsigned PosWidth = 8,
+    parameter int unsigned TableDepth = 16,
+    parameter int unsigned FreeAhead = 2 * (PAD_POSITIONS + 1) + 1,
+    parameter logic [PosWidth-1:0] FreeLimitReset = PosWidth'(2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,8 +26,9 @@ module bhr_ingress_intake
     output logic       snap_parity_o,
     output bhr_in_ev_t ev_o,
 
-    input logic [PosWidth-1:0] free_limit_i,
-    input logic [         1:0] holdoff_i,
+    input logic [ PosWidth-1:0] free_limit_i,
+    input logic [FreeAhead-1:0] free_ahead_i,
+    input logic [          1:0] holdoff_i,
 
     output logic     [  PosWidth-1:0] wpos_o,
     output bhr_win_t [TableDepth-1:0] win_o,
@@ -50,6 +53,11 @@ module bhr_ingress_intake
   localparam logic signed [SAMPLE_W-1:0] SampleMax = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
 
   localparam bhr_win_t EmptyWindow = '{empty: 1'b1, default: '0};
+  localparam logic [PosWidth-1:0] FirstPosition = '0;
+  // Positions a sector end moves the writer on by
+  localparam int unsigned PadStep = PAD_POSITIONS + 1;
+
+  `BHR_ASSERT_INIT(FreeAheadSpan_A, FreeAhead > 2 * PadStep)
 
   // Position a is at or before position b
   function automatic logic pos_le(logic [PosWidth-1:0] a, logic [PosWidth-1:0] b);
@@ -106,7 +114,7 @@ module bhr_ingress_intake
     if (accept) begin
       if (s_last_i) begin
         in_sector_d = 1'b0;
-        wpos_d = wpos_q + PosWidth'(PAD_POSITIONS + 1);
+        wpos_d = wpos_q + PosWidth'(PadStep);
         beat_d = '0;
       end else begin
         in_sector_d = 1'b1;
@@ -134,7 +142,7 @@ module bhr_ingress_intake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_sector_q <= 1'b0;
-      wpos_q <= '0;
+      wpos_q <= FirstPosition;
       beat_q <= '0;
       first_window_q <= 1'b0;
       next_parity_q <= 1'b0;
@@ -162,22 +170,76 @@ module bhr_ingress_intake
   // Flow control for the next beat
   // The ring entry is claimed by the first beat of a window, and a first beat of a sector
   // also waits for the sector two before it to leave the lanes.
-  logic free_here;
-  logic free_next;
-  logic free_after_pad;
+  typedef struct packed {
+    logic here;
+    logic next;
+    logic after_pad;
+  } free_t;
+
+  // Entries free at a position, the one after it and the first past a sector's padding
+  function automatic free_t free_from(logic [PosWidth-1:0] pos, logic [PosWidth-1:0] limit);
+    free_t free;
+    free.here = pos_le(pos, limit);
+    free.next = pos_le(pos + 1'b1, limit);
+    free.after_pad = pos_le(pos + PosWidth'(PadStep), limit);
+    return free;
+  endfunction
+
+  // Register the entry checks a cycle ahead
+  // The scheduler compares every position the next cycle can start from with the next free
+  // limit, and the beat only selects among the results. This keeps the late accept off the
+  // comparators.
+  free_t free_q, free_d;
+  free_t free_stay;
+  free_t free_window;
+  free_t free_sector;
+
+  assign free_stay = '{
+          here: free_ahead_i[0],
+          next: free_ahead_i[1],
+          after_pad: free_ahead_i[PadStep]
+      };
+  assign free_window = '{
+          here: free_ahead_i[1],
+          next: free_ahead_i[2],
+          after_pad: free_ahead_i[PadStep+1]
+      };
+  assign free_sector = '{
+          here: free_ahead_i[PadStep],
+          next: free_ahead_i[PadStep+1],
+          after_pad: free_ahead_i[2*PadStep]
+      };
+
+  always_comb begin
+    free_d = free_stay;
+    if (accept) begin
+      if (s_last_i) begin
+        free_d = free_sector;
+      end else if (window_end) begin
+        free_d = free_window;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= free_from(FirstPosition, FreeLimitReset);
+    end else begin
+      free_q <= free_d;
+    end
+  end
+
+  // Decide the next ready
   logic ready_idle;
   logic ready_after;
 
-  assign free_here = pos_le(wpos_q, free_limit_i);
-  assign free_next = pos_le(wpos_q + 1'b1, free_limit_i);
-  assign free_after_pad = pos_le(wpos_q + PosWidth'(PAD_POSITIONS + 1), free_limit_i);
-  assign ready_idle = beat_q != '0 || (free_here && (in_sector_q || !holdoff_i[next_parity_q]));
+  assign ready_idle = beat_q != '0 || (free_q.here && (in_sector_q || !holdoff_i[next_parity_q]));
 
   always_comb begin
     if (s_last_i) begin
-      ready_after = free_after_pad && !holdoff_i[next_parity_q^first_beat];
+      ready_after = free_q.after_pad && !holdoff_i[next_parity_q^first_beat];
     end else if (window_end) begin
-      ready_after = free_next;
+      ready_after = free_q.next;
     end else begin
       ready_after = 1'b1;
     end
@@ -234,8 +296,12 @@ module bhr_ingress_intake
   assign wr_en_d   = accept && (word_beat == WordBeatWidth'(WordBeats - 1) || s_last_i);
   assign wr_addr_d = {wpos_q[RING_POS_W-1:0], beat_q[BeatWidth-1:WordBeatWidth]};
 
+  // Take the beat's slot whenever ready, valid or not
+  // The slot is rewritten every cycle until its beat is accepted and the beat count moves on,
+  // so the word holds exactly what an accept enable would give, without the late accept on
+  // the enables of all its bits.
   always_ff @(posedge clk_i) begin
-    if (accept) begin
+    if (ready_q) begin
       word_q <= word_d;
       wr_addr_q <= wr_addr_d;
     end
@@ -343,7 +409,8 @@ module bhr_ingress_intake
   `BHR_ASSERT(PayloadStable_A, $past(s_valid_i && !s_ready_o) |-> s_valid_i && $stable(s_data_i)
                                && $stable(s_user_i) && $stable(s_last_i))
   `BHR_ASSERT(SnapLoadWithFirstBeat_A, snap_load_o |-> s_valid_i && s_ready_o && !in_sector_q)
-  `BHR_ASSERT(ClaimFreeEntry_A, accept && beat_q == '0 |-> free_here)
+  `BHR_ASSERT(FreeChecksExact_A, free_q == free_from(wpos_q, free_limit_i))
+  `BHR_ASSERT(ClaimFreeEntry_A, accept && beat_q == '0 |-> pos_le(wpos_q, free_limit_i))
   `BHR_ASSERT(FirstBeatAfterRetire_A, accept && first_beat |-> !holdoff_i[next_parity_q])
   `BHR_ASSERT(WordWriteBoundary_A,
               wr_en_d |-> s_last_i || word_beat == WordBeatWidth'(WordBeats - 1))

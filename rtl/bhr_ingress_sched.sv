@@ -5,8 +5,10 @@
 module bhr_ingress_sched
   import bhr_pkg::*;
 #(
-    parameter int unsigned PosWidth   = 8,
-    parameter int unsigned TableDepth = 16
+    parameter int unsigned PosWidth = 8,
+    parameter int unsigned TableDepth = 16,
+    parameter int unsigned FreeAhead = 2 * (PAD_POSITIONS + 1) + 1,
+    parameter logic [PosWidth-1:0] FreeLimitReset = PosWidth'(2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,8 +22,9 @@ module bhr_ingress_sched
 
     input logic [1:0] buf_release_i,
 
-    output logic [PosWidth-1:0] free_limit_o,
-    output logic [         1:0] holdoff_o,
+    output logic [ PosWidth-1:0] free_limit_o,
+    output logic [FreeAhead-1:0] free_ahead_o,
+    output logic [          1:0] holdoff_o,
 
     output logic      slot_start_o[2],
     output bhr_slot_t slot_o      [2],
@@ -46,6 +49,8 @@ module bhr_ingress_sched
   // Two slots of a lane may be in flight, never three
   `BHR_ASSERT_INIT(TwoSlotsInFlight_A, SLOT_SPAN < 2 * SLOT_CYCLES)
   `BHR_ASSERT_INIT(TableCoversReaders_A, TableDepth >= 2 * RING_POSITIONS)
+  // Lane 0 has finished with slot -2 after reset, which frees positions up to Reach - 2
+  `BHR_ASSERT_INIT(FreeLimitReset_A, FreeLimitReset == PosWidth'(Reach) - PosWidth'(2))
 
   // Position a is at or before position b
   function automatic logic pos_le(logic [PosWidth-1:0] a, logic [PosWidth-1:0] b);
@@ -233,21 +238,39 @@ module bhr_ingress_sched
   // Entry w is free once slots w + 4 and w + 5 are done, and the lanes hold one each.
   logic [PosWidth-1:0] free_limit_q, free_limit_d;
   logic [PosWidth-1:0] store_frontier;
+  logic frontier_lane0;
 
-  assign store_frontier = pos_le(
-      store_done_q[0], store_done_q[1]
-  ) ? store_done_q[0] : store_done_q[1];
-  assign free_limit_d = store_frontier + PosWidth'(Reach);
+  assign frontier_lane0 = pos_le(store_done_q[0], store_done_q[1]);
+  assign store_frontier = frontier_lane0 ? store_done_q[0] : store_done_q[1];
+  assign free_limit_d   = store_frontier + PosWidth'(Reach);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_limit_q <= PosWidth'(Reach) - PosWidth'(2);
+      free_limit_q <= FreeLimitReset;
     end else begin
       free_limit_q <= free_limit_d;
     end
   end
 
   assign free_limit_o = free_limit_q;
+
+  // Tell the intake which positions ahead of the writer are free in the next cycle
+  // Each lane's limit is compared on its own and the frontier comparison only selects, which
+  // keeps the adder of the limit off the intake's registered checks. The results are kept as
+  // nets, because synthesis otherwise shares one comparator among the positions that the
+  // intake selects from and puts the late accept in front of it.
+  (* keep *) logic [FreeAhead-1:0] free_ahead;
+
+  always_comb begin
+    for (int offset = 0; offset < FreeAhead; offset++) begin
+      logic [PosWidth-1:0] pos;
+      pos = wpos_i + PosWidth'(offset);
+      free_ahead[offset] = frontier_lane0 ? pos_le(pos, store_done_q[0] + PosWidth'(Reach)) :
+          pos_le(pos, store_done_q[1] + PosWidth'(Reach));
+    end
+  end
+
+  assign free_ahead_o = free_ahead;
 
   // Track sectors whose slots still read their snapshot
   // Slots Q + 3 and Q + 4 are the last of each lane to run a job of a sector that ends at Q.
@@ -319,6 +342,11 @@ module bhr_ingress_sched
     `BHR_ASSERT(PositionLane_A, lane_pos[0] == lane[0])
     `BHR_ASSERT(LaneAtInput_A, pos_le(next_pos_q[lane], wpos_i + PosWidth'(2)))
     `BHR_ASSERT_KNOWN(ReleaseKnown_A, buf_release_i[lane])
+  end
+
+  for (genvar offset = 0; offset < FreeAhead; offset++) begin : g_ahead_check
+    `BHR_ASSERT(FreeAheadExact_A, free_ahead[offset] == pos_le(
+                wpos_i + PosWidth'(offset), free_limit_d))
   end
 
   `BHR_ASSERT(RetireOnce_A, sector_end_i |-> !retire_pending_q[end_parity_i])

@@ -73,6 +73,8 @@ Four beats make a store word. The word is written to both copies one cycle after
 
 ``s_ready_o`` is computed one cycle ahead from the state the intake will have after the current cycle. The next beat is refused when it is the first beat of a window whose ring entry is not yet free, or the first beat of a sector while the sector two before it still holds its snapshot. Both conditions only ever become less strict while the intake waits, so the early decision is always safe.
 
+The entry checks behind this decision are registered a cycle ahead. The intake keeps three flags, which tell whether the entries of ``wpos``, ``wpos`` + 1 and ``wpos`` + 4 are free. In every cycle the scheduler compares the positions ``wpos`` to ``wpos`` + 8 with the free limit of the next cycle (``free_ahead``), and the intake loads the flags from that vector at offset 0, 1 or 4, according to whether the cycle accepts no beat or a mid-window beat, a window's last beat, or a sector's last beat. The ready register is then a select by the accept between terms that come from registers and ``s_last_i``. The word register takes the beat's two records in every cycle in which the ready register is set, valid or not. A slot is rewritten until its beat is accepted and the beat count moves on, so the store receives exactly the words that an enable by the accept would give.
+
 Schedule
 --------
 
@@ -86,7 +88,9 @@ Position -1 counts as complete after reset, and the three padding positions afte
 
 The jobs come from the table entries of windows n - 1, n - 2 and n - 4 as listed in *Design notes*, section *Positions and slots*. Each lane tracks its own next position, so one lane can run ahead of the other while it waits for credits. Each lane starts with two credits, spends one at a start whose B job is valid, and gets one back for every ``buf_release_i`` pulse. A pulse in cycle C can start a slot in cycle C + 2.
 
-Each lane also keeps the age of its last two slot starts. A slot has finished with the store at age 76 (``REC_LAT`` + ``SLOT_CYCLES``) and with the snapshot at age 84 (``SLOT_SPAN``). Because two starts of a lane are at least 64 cycles apart, the slot before those two is always finished, so two ages per lane tell the last finished position of each lane. Ring entry w is free once slots w + 4 and w + 5 have finished with the store. One slot of each lane is involved, so position p may be written when p - 4 is not past the last finished position of either lane. The scheduler registers this limit as ``free_limit``, the highest position whose entry is free.
+Each lane also keeps the age of its last two slot starts. A slot has finished with the store at age 76 (``REC_LAT`` + ``SLOT_CYCLES``) and with the snapshot at age 84 (``SLOT_SPAN``). Because two starts of a lane are at least 64 cycles apart, the slot before those two is always finished, so two ages per lane tell the last finished position of each lane. Ring entry w is free once slots w + 4 and w + 5 have finished with the store. One slot of each lane is involved, so position p may be written when p - 4 is not past the last finished position of either lane. The scheduler registers this limit as ``free_limit``, the highest position whose entry is free. It is 2 after reset (``FreeLimitReset``), because lane 0 counts slot -2 as its last finished one.
+
+The look-ahead vector ``free_ahead`` compares each position with both lanes' finished positions plus four, and the comparison between the lanes only selects the result. It is therefore not behind the adder of the limit. The vector carries a keep attribute, because synthesis otherwise shares one comparator among the three offsets that the intake selects from and places the accept in front of its carry chain.
 
 When a sector ends at position Q, the scheduler marks its parity busy until slots Q + 3 and Q + 4 have finished with the snapshot. These are the last slots of each lane that can run a job of the sector. The first beat of a sector waits while its own parity is busy, that is, while the sector two before it is still in the lanes.
 
@@ -178,7 +182,7 @@ Timing
 
 At full input and output rate, a slot starts every 32 cycles and the lanes alternate with no idle cycle. After the first sector end the input is paced by the ring, and each window's first beat is accepted 16 cycles before the full-rate schedule would need it. A 40,960-bit sector then takes exactly 20,576 cycles from its first beat to the next sector's first beat (20,560 cycles for the first sector after an idle period). The B record of a bit then leaves the ingress at most 220 cycles after its beat was accepted, and at most 244 cycles in a run of one-beat sectors. This leaves more than 70 cycles of the 320-cycle latency limit for the BMU, the LLR former and the merge, which need about 20.
 
-Synthesis at the ASAP7 slow corner gives about 11,200 cells, 3,360 of them registers, plus the four register-file macros of the two store copies. The longest path runs from the lane's next position through the table lookup and the credit check to the credit register.
+Synthesis of the whole design at the ASAP7 slow corner gives the ingress about 10,600 cells, 3,100 of them registers, plus the four register-file macros of the two store copies. The longest path runs from a lane's next position through the table lookup and the start condition back to the next position, with about 150 ps of slack. The input ports have a 30% input delay. ``s_valid_i`` reaches the ready register and the look-ahead flags only through the final select, with more than 450 ps of slack, and the word register does not depend on it. The tightest path from an input port ends in the window table, with more than 250 ps of slack.
 
 Assertions
 ----------
@@ -199,6 +203,12 @@ Assertions
      - ``snap_load_o`` only with an accepted first beat
    * - ``ClaimFreeEntry_A``, ``FirstBeatAfterRetire_A``
      - The registered ready never admits a beat that the current free limit or hold-off would refuse
+   * - ``FreeChecksExact_A``
+     - The three look-ahead flags equal the comparison of ``wpos``, ``wpos`` + 1 and ``wpos`` + 4 with the current free limit in every cycle
+   * - ``FreeAheadExact_A``
+     - Every bit of ``free_ahead`` equals the comparison of its position with the next free limit
+   * - ``FreeLimitReset_A``, ``FreeAheadSpan_A``
+     - Elaboration checks that the reset value of the free limit matches the reset of the finished positions, and that ``free_ahead`` reaches two sector ends ahead
    * - ``PayloadStable_A``
      - The source holds its payload while valid is high and ready is low
    * - ``SlotSpacing_A``
