@@ -13,12 +13,23 @@ module bhr_csr_counter #(
     output logic [ WIDTH-1:0] count_o
 );
 
-  logic [WIDTH-1:0] count_q;
-  logic [WIDTH-1:0] count_d;
-  logic [  WIDTH:0] sum;
+  logic [STEP_W-1:0] step_q;
+  logic [ WIDTH-1:0] count_q;
+  logic [ WIDTH-1:0] count_d;
+  logic [   WIDTH:0] sum;
+
+  // Register the step
+  // The events arrive from other units, and the 32-bit add with its clamp fills a cycle alone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step_i;
+    end
+  end
 
   // Add the step and clamp on carry out
-  assign sum = {1'b0, count_q} + (WIDTH + 1)'(step_i);
+  assign sum = {1'b0, count_q} + (WIDTH + 1)'(step_q);
   assign count_d = sum[WIDTH] ? '1 : sum[WIDTH-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -36,6 +47,6 @@ module bhr_csr_counter #(
   `BHR_ASSERT_KNOWN(StepKnown_A, step_i)
   `BHR_ASSERT(Saturated_A, &count_q |=> &count_q)
   `BHR_ASSERT(NeverDown_A, count_q >= $past(count_q))
-  `BHR_ASSERT(StepTaken_A, !(&count_q) && step_i != '0 |=> count_q != $past(count_q))
+  `BHR_ASSERT(StepTaken_A, !(&count_q) && step_q != '0 |=> count_q != $past(count_q))
 
 endmodule
