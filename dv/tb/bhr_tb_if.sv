@@ -1,0 +1,39 @@
+// Testbench port bundle
+
+interface bhr_tb_if (
+    input logic clk_i
+);
+
+  import bhr_pkg::*;
+
+  logic                    rst_ni;
+
+  logic                    s_axis_tvalid;
+  logic                    s_axis_tready;
+  logic [   S_TDATA_W-1:0] s_axis_tdata;
+  logic [   S_TUSER_W-1:0] s_axis_tuser;
+  logic                    s_axis_tlast;
+
+  logic                    m_axis_tvalid;
+  logic                    m_axis_tready;
+  logic [   M_TDATA_W-1:0] m_axis_tdata;
+  logic [   M_TUSER_W-1:0] m_axis_tuser;
+  logic                    m_axis_tlast;
+
+  logic                    status_valid;
+  logic                    status_ready;
+  logic [       TAG_W-1:0] status_tag;
+  logic                    status_pass;
+
+  logic [  APB_ADDR_W-1:0] paddr;
+  logic                    psel;
+  logic                    penable;
+  logic                    pwrite;
+  logic [  APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [             2:0] pprot;
+  logic [  APB_DATA_W-1:0] prdata;
+  logic                    pready;
+  logic                    pslverr;
+
+endinterface

@@ -1,0 +1,4 @@
+dv/tb/bhr_tb_if.sv
+dv/tb/bhr_model_pkg.sv
+dv/tb/bhr_tb_pkg.sv
+dv/tb/tb_top.sv
