@@ -361,7 +361,7 @@ A status whose tag owns no entry is dropped and counted in ``DROPPED_STATUS_COUN
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. An access to an unmapped address, or a write to a read-only register or window, completes with ``pslverr_o`` high and changes nothing; such a read returns 0. A write to a read-write register applies ``pstrb_i`` byte by byte. Register accesses complete in their first access cycle. A register write is visible from the cycle after it completes. Bank window accesses insert wait states.
+Registers are 32 bits wide at word addresses. Bits outside the listed fields read 0 and ignore writes. An access to an unmapped address, or a write to a read-only register or window, completes with ``pslverr_o`` high and changes nothing; such a read returns 0. A write to a read-write register applies ``pstrb_i`` byte by byte. Register accesses complete in their first access cycle. A register write is visible from the cycle after it completes. Bank window accesses insert wait states.
 
 .. list-table::
    :header-rows: 1
@@ -446,9 +446,9 @@ Registers are 32 bits wide at word addresses. An access to an unmapped address, 
      - ``ENTRY_STATE[p]``
      - RO
      - 
-     - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag
+     - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
 
-Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment.
+Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment. An event is visible in ``ERROR`` and in the counters no later than four cycles after the transfer that caused it. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
 
 Requests that meet
 ------------------
@@ -472,7 +472,7 @@ Requests that meet
 Reset
 -----
 
-There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. Reset clears every register to its reset value, drops all data in flight, and starts an initialization pass. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
+There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register to its reset value, drops all data in flight, and starts an initialization pass. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
 
 Throughput and latency
 ----------------------
