@@ -448,7 +448,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - 
      - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
 
-Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment. An event is visible in ``ERROR`` and in the counters no later than four cycles after the transfer that caused it. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
+Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment. An event is visible in ``ERROR`` and in the counters no later than four cycles after it happens: after the acceptance of the beat that caused it, or after a status is dropped. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
 
 Requests that meet
 ------------------
