@@ -356,7 +356,9 @@ The decoder reports pass or fail for a sector tag on the status port. Accepted s
 * pass for tag T: every entry that is dirty and owned by T flips its select bit and clears dirty;
 * fail for tag T: every entry that is dirty and owned by T clears dirty.
 
-A status whose tag owns no entry is dropped and counted in ``DROPPED_STATUS_COUNT``. A status is applied, or dropped, no more than six cycles after it is accepted. Entries become owned by a sector only through adaptation.
+A status whose tag owns no entry is dropped and counted in ``DROPPED_STATUS_COUNT``. A status is applied, or dropped, no more than six cycles after it is accepted. Entries become owned by a sector only through adaptation, which this release does not contain.
+
+Adaptation will add two rules, given here because they bound what the queue may do. A status for tag T is applied only after the last output beat of every sector with tag T that was accepted before the status has transferred, and after every update of those sectors has retired, so that a fail reported early cannot be followed by more changes of the failed sector. A bank write through the shadow window makes its entry firmware-owned in the cycle it reads the source copy, so a pass applied during the write can no longer commit the entry.
 
 Registers
 ---------

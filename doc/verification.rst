@@ -226,6 +226,8 @@ Not yet covered
 
 Adaptation is not part of *Interface specification*, so no sector ever owns an entry. Every status is dropped, and pass and fail statuses, ``FW_TOOK_COUNT`` and sector ownership in ``ENTRY_STATE`` are checked only in that state. A full status queue is counted when it happens but cannot be forced from the ports, because the specification bounds only the time a status takes to apply.
 
+Two cases wait for adaptation and are planned for it. ``fail_before_sector_end`` reports a fail for a sector while half of it is still to be output, lets the adaptation pipeline drain during an output pause, and checks that no entry is dirty for that tag afterwards and that reusing the tag commits nothing of the failed sector. ``bank_rmw_status`` applies a pass for the tag that owns an entry in every cycle of a firmware field write to the same entry, and checks that the active copy never holds firmware data before ``CMD.FW_COMMIT``.
+
 Accuracy measurement
 --------------------
 
