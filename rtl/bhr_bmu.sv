@@ -23,15 +23,13 @@ module bhr_bmu
 );
 
   // Stages, counted in registers after the record input
-  localparam int unsigned PatternStages = 6;
-  localparam int unsigned MeanStage = 1;
-  localparam int unsigned TapStage = MeanStage + 1;
-  localparam int unsigned ScaleStage = MeanStage + 4;
-  localparam int unsigned ShiftStage = MeanStage + 5;
-  localparam int unsigned CostStage = MeanStage + PatternStages;
-  localparam int unsigned PriorStage = CostStage - 2;
+  localparam int unsigned PriorScaleStage = 3;
+  localparam int unsigned ScaleSelectStage = 4;
+  localparam int unsigned ShiftSelectStage = 5;
+  localparam int unsigned PriorStage = 6;
+  localparam int unsigned CapStage = 7;
+  localparam int unsigned GammaStage = 8;
 
-  localparam int unsigned CostWidth = $clog2(COST_CAP + 1);
   localparam int unsigned PriorMagWidth = LLR_W;
   localparam int unsigned PriorProductWidth = PriorMagWidth + SA_W;
   localparam int unsigned PriorShiftedWidth = PriorProductWidth - SA_FRAC;
@@ -40,20 +38,13 @@ module bhr_bmu
   localparam logic [GAMMA_W:0] CostCap = (GAMMA_W + 1)'(COST_CAP);
   localparam logic signed [GAMMA_W:0] ApriMax = (GAMMA_W + 1)'(APRI_CAP);
 
-  // Record input
-  logic signed [SAMPLE_W-1:0] y0_q;
-  logic signed [SAMPLE_W-1:0] y1_q;
-  logic signed [SAMPLE_W-1:0] y2_q;
-  logic ctx1_q;
-  logic ctx2_q;
-
   // Step pipeline
-  logic [ShiftStage:1] parity_q;
-  logic [CostStage:1] flat_q;
-  logic signed [LLR_W-1:0] llr_q[1:PriorStage];
+  logic [ShiftSelectStage:1] parity_q;
+  logic [CapStage:1] flat_q;
+  logic signed [LLR_W-1:0] llr_q[1:PriorScaleStage+1];
 
   // A-priori term
-  logic [SA_W-1:0] prior_scale;
+  logic [SA_W-1:0] prior_scale_q;
   logic signed [LLR_W-1:0] prior_llr;
   logic [PriorMagWidth-1:0] prior_mag;
   logic [PriorShiftedWidth-1:0] prior_shifted_d, prior_shifted_q;
@@ -62,30 +53,33 @@ module bhr_bmu
   logic [GAMMA_W-1:0] prior_capped;
   logic [GAMMA_W-1:0] prior_one_d, prior_one_q;
   logic [GAMMA_W-1:0] prior_zero_d, prior_zero_q;
+  logic [GAMMA_W-1:0] prior_one_late_q;
+  logic [GAMMA_W-1:0] prior_zero_late_q;
+  logic [GAMMA_W-1:0] capped_one_q;
+  logic [GAMMA_W-1:0] capped_zero_q;
   logic signed [GAMMA_W:0] apri_d, apri_q;
 
-  // Register the record and shift the step fields along
+  // Shift the step fields along
   always_ff @(posedge clk_i) begin
-    y0_q     <= rec_i.y0;
-    y1_q     <= rec_i.y1;
-    y2_q     <= rec_i.y2;
-    ctx1_q   <= rec_i.ctx1;
-    ctx2_q   <= rec_i.ctx2;
-    parity_q <= {parity_q[ShiftStage-1:1], parity_i};
-    flat_q   <= {flat_q[CostStage-1:1], rec_i.flat};
+    parity_q <= {parity_q[ShiftSelectStage-1:1], parity_i};
+    flat_q   <= {flat_q[CapStage-1:1], rec_i.flat};
     llr_q[1] <= rec_i.apri;
-    for (int unsigned stage = 2; stage <= PriorStage; stage++) begin
+    for (int unsigned stage = 2; stage <= PriorScaleStage + 1; stage++) begin
       llr_q[stage] <= llr_q[stage-1];
     end
   end
 
+  // Take SA one stage ahead of the multiply
+  always_ff @(posedge clk_i) begin
+    prior_scale_q <= snap_i[parity_q[PriorScaleStage]].ctl.sa;
+  end
+
   // Scale the a-priori LLR by SA
   always_comb begin
-    prior_scale = snap_i[parity_q[PriorStage]].ctl.sa;
-    prior_llr = llr_q[PriorStage];
+    prior_llr = llr_q[PriorScaleStage+1];
     prior_mag = $unsigned(prior_llr[LLR_W-1] ? -prior_llr : prior_llr);
-    prior_shifted_d = PriorShiftedWidth'((PriorProductWidth'(prior_mag) * PriorProductWidth'(prior_scale))
-                                         >> SA_FRAC);
+    prior_shifted_d = PriorShiftedWidth'((PriorProductWidth'(prior_mag) *
+                                          PriorProductWidth'(prior_scale_q)) >> SA_FRAC);
     prior_positive_d = (prior_llr > 0);
     prior_negative_d = (prior_llr < 0);
   end
@@ -101,15 +95,19 @@ module bhr_bmu
     prior_zero_d = prior_negative_q ? prior_capped : '0;
   end
 
-  assign apri_d = $signed({1'b0, prior_one_q}) - $signed({1'b0, prior_zero_q});
+  assign apri_d = $signed({1'b0, prior_one_late_q}) - $signed({1'b0, prior_zero_late_q});
 
   always_ff @(posedge clk_i) begin
-    prior_shifted_q  <= prior_shifted_d;
-    prior_positive_q <= prior_positive_d;
-    prior_negative_q <= prior_negative_d;
-    prior_one_q      <= prior_one_d;
-    prior_zero_q     <= prior_zero_d;
-    apri_q           <= apri_d;
+    prior_shifted_q   <= prior_shifted_d;
+    prior_positive_q  <= prior_positive_d;
+    prior_negative_q  <= prior_negative_d;
+    prior_one_q       <= prior_one_d;
+    prior_zero_q      <= prior_zero_d;
+    prior_one_late_q  <= prior_one_q;
+    prior_zero_late_q <= prior_zero_q;
+    capped_one_q      <= GAMMA_W'(COST_CAP) + prior_one_q;
+    capped_zero_q     <= GAMMA_W'(COST_CAP) + prior_zero_q;
+    apri_q            <= apri_d;
   end
 
   assign apri_o = apri_q;
@@ -129,7 +127,7 @@ module bhr_bmu
     end else begin
       settle_q <= {settle_q[BMU_LAT-2:0], 1'b1};
     end
-    flat_out_q <= flat_q[CostStage];
+    flat_out_q <= flat_q[CapStage];
   end
 
   assign settled = settle_q[BMU_LAT-1];
@@ -145,10 +143,6 @@ module bhr_bmu
       localparam bit Newest = p[0];
 
       bhr_det_t [1:0] det;
-      logic [CostWidth-1:0] cost;
-      logic [GAMMA_W-1:0] channel;
-      logic [GAMMA_W-1:0] prior;
-      logic [GAMMA_W-1:0] gamma_d, gamma_q;
 
       assign det[0] = snap_i[0].det[p];
       assign det[1] = snap_i[1].det[p];
@@ -156,31 +150,21 @@ module bhr_bmu
       bhr_bmu_pattern u_pattern (
           .clk_i         (clk_i),
           .rst_ni        (rst_ni),
-          .y0_i          (y0_q),
-          .y1_i          (y1_q),
-          .y2_i          (y2_q),
-          .ctx1_i        (ctx1_q),
-          .ctx2_i        (ctx2_q),
+          .y0_i          (rec_i.y0),
+          .y1_i          (rec_i.y1),
+          .y2_i          (rec_i.y2),
+          .ctx1_i        (rec_i.ctx1),
+          .ctx2_i        (rec_i.ctx2),
           .det_i         (det),
-          .mean_parity_i (parity_q[MeanStage]),
-          .tap_parity_i  (parity_q[TapStage]),
-          .scale_parity_i(parity_q[ScaleStage]),
-          .shift_parity_i(parity_q[ShiftStage]),
-          .cost_o        (cost)
+          .parity_i      (parity_i),
+          .scale_parity_i(parity_q[ScaleSelectStage]),
+          .shift_parity_i(parity_q[ShiftSelectStage]),
+          .flat_i        (flat_q[CapStage]),
+          .prior_i       (Newest ? prior_one_q : prior_zero_q),
+          .prior_late_i  (Newest ? prior_one_late_q : prior_zero_late_q),
+          .capped_i      (Newest ? capped_one_q : capped_zero_q),
+          .gamma_o       (gamma_o[p])
       );
-
-      // Zero the channel cost of flat steps and add the a-priori term
-      always_comb begin
-        channel = flat_q[CostStage] ? '0 : GAMMA_W'(cost);
-        prior   = Newest ? prior_one_q : prior_zero_q;
-        gamma_d = channel + prior;
-      end
-
-      always_ff @(posedge clk_i) begin
-        gamma_q <= gamma_d;
-      end
-
-      assign gamma_o[p] = gamma_q;
 
       // Keep the channel part within 0 to COST_CAP, and at 0 on flat steps
       `BHR_ASSERT(a_gamma_low,
@@ -196,7 +180,8 @@ module bhr_bmu
     end
   end
 
-  `BHR_ASSERT_INIT(a_latency, CostStage + 1 == BMU_LAT)
+  `BHR_ASSERT_INIT(a_latency, GammaStage == BMU_LAT && CapStage + 1 == GammaStage)
+  `BHR_ASSERT_INIT(a_prior_stage, PriorStage + 1 == CapStage)
   `BHR_ASSERT_INIT(a_patterns, PATTERNS >= 1 && PATTERNS <= NPAT)
   `BHR_ASSERT_INIT(a_gamma_width, COST_CAP + APRI_CAP < (1 << GAMMA_W))
   `BHR_ASSERT_KNOWN(a_parity_known, parity_i)
