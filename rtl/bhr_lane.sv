@@ -25,7 +25,7 @@ module bhr_lane
 
   // Cycles counted from the slot start
   localparam int unsigned StepLead = REC_LAT + BMU_LAT + 1;
-  localparam int unsigned LlrLatency = 8;
+  localparam int unsigned LlrLatency = 9;
   localparam int unsigned WinLead = StepLead + LlrLatency - 1;
   localparam int unsigned LeadW = $clog2(WinLead + 1);
   localparam int unsigned RecToStep = BMU_LAT + 1;
@@ -61,6 +61,7 @@ module bhr_lane
   // Step phase
   logic step_active_q;
   logic step_first_q;
+  logic [NSTREAM-1:0] start_q;
   logic [WIN_IDX_W-1:0] step_q;
   logic [NSTREAM-1:0] run_q;
   logic f_from_acq_q;
@@ -153,11 +154,14 @@ module bhr_lane
   end
 
   // Count the 64 steps and pick the alpha directions
+  // Every engine has its own copy of the step-0 flag, so that no flag drives the start
+  // selects of all four.
   // F writes in the direction opposite to the F job before it, which is the one B reads.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_active_q <= 1'b0;
       step_first_q  <= 1'b0;
+      start_q       <= '0;
       step_q        <= '0;
       run_q         <= '0;
       f_from_acq_q  <= 1'b0;
@@ -168,6 +172,7 @@ module bhr_lane
     end else if (step_load) begin
       step_active_q <= 1'b1;
       step_first_q  <= 1'b1;
+      start_q       <= '1;
       step_q        <= '0;
       run_q[STR_FA] <= slot_q.fa_valid;
       run_q[STR_F]  <= slot_q.f_valid;
@@ -180,6 +185,7 @@ module bhr_lane
       last_dir_q    <= last_dir_q ^ slot_q.f_valid;
     end else if (step_active_q) begin
       step_first_q <= 1'b0;
+      start_q      <= '0;
       step_q       <= step_q + WIN_IDX_W'(1);
       if (step_q == LastStep) begin
         step_active_q <= 1'b0;
@@ -214,7 +220,7 @@ module bhr_lane
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .gamma_i (gamma[stream]),
-        .start_i (step_first_q),
+        .start_i (start_q[stream]),
         .run_i   (run_q[stream]),
         .init_i  (init[stream]),
         .gamma_o (step_gamma[stream]),

@@ -29,13 +29,19 @@ module bhr_lane_llr
 );
 
   // Register stages, and the index of the one that holds the minima
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 9;
   localparam int unsigned MinStage = 4;
   localparam int unsigned SumW = METRIC_W + 2;
   localparam int unsigned AppW = SumW + 1;
   localparam int unsigned ExtW = AppW + 1;
-  localparam int unsigned ScaledW = ExtW + SO_W + 1;
-  localparam int unsigned MagScaledW = AppW + SO_W;
+  localparam int unsigned ExtSatW = LLR_W + SO_FRAC;
+  localparam int unsigned MagSatW = APPMAG_W + SO_FRAC;
+  localparam int unsigned SoLowW = SO_W / 2;
+  localparam int unsigned SoHighW = SO_W - SoLowW;
+  localparam int unsigned ExtPartW = ExtSatW + SoHighW + 1;
+  localparam int unsigned MagPartW = MagSatW + SoHighW;
+  localparam int unsigned ScaledW = ExtSatW + SO_W + 1;
+  localparam int unsigned MagScaledW = MagSatW + SO_W;
   localparam int unsigned Quarters = 4;
   localparam int unsigned QuarterPat = NPAT / Quarters;
   localparam logic [WIN_IDX_W-1:0] FirstIdx = WIN_IDX_W'(WIN_BITS - 1);
@@ -43,6 +49,8 @@ module bhr_lane_llr
   localparam int signed LlrLimit = LLR_MAX;
   localparam logic [LLR_W-1:0] LlrMostNegative = {1'b1, (LLR_W - 1)'(0)};
   localparam int unsigned MagLimit = APPMAG_MAX;
+  localparam logic signed [ExtW-1:0] ExtMax = ExtW'((1 << (ExtSatW - 1)) - 1);
+  localparam logic [AppW-1:0] MagMax = AppW'((1 << MagSatW) - 1);
 
   typedef logic signed [SumW-1:0] sum_t;
 
@@ -111,24 +119,33 @@ module bhr_lane_llr
 
   // Stage 6: APP, extrinsic and magnitude
   logic signed [              AppW-1:0]               app_d;
-  logic signed [              ExtW-1:0]               ext_d;
-  logic        [              AppW-1:0]               mag_d;
-  logic signed [              ExtW-1:0]               ext_q;
-  logic        [              AppW-1:0]               mag_q;
+  logic signed [              ExtW-1:0]               ext_full;
+  logic        [              AppW-1:0]               mag_full;
+  logic signed [           ExtSatW-1:0]               ext_d;
+  logic        [           MagSatW-1:0]               mag_d;
+  logic signed [           ExtSatW-1:0]               ext_q;
+  logic        [           MagSatW-1:0]               mag_q;
   logic                                               dec_q;
   logic        [              SO_W-1:0]               so_q;
 
-  // Stage 7: scale and round
+  // Stage 7: products with the two halves of SO
+  logic signed [          ExtPartW-1:0]               ext_low_q;
+  logic signed [          ExtPartW-1:0]               ext_high_q;
+  logic        [          MagPartW-1:0]               mag_low_q;
+  logic        [          MagPartW-1:0]               mag_high_q;
+  logic                                               dec_part_q;
+
+  // Stage 8: sum and round
   // The fraction bits only feed the rounding carry.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [           ScaledW-1:0]               ext_scaled;
-  logic        [        MagScaledW-1:0]               mag_scaled;
+  logic signed [           ScaledW-1:0]               ext_rounded;
+  logic        [        MagScaledW-1:0]               mag_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [   ScaledW-SO_FRAC-1:0]               llr_wide_q;
   logic        [MagScaledW-SO_FRAC-1:0]               mag_wide_q;
   logic                                               dec_wide_q;
 
-  // Stage 8: clamp
+  // Stage 9: clamp and merge
   bhr_llr_t                                           llr_d;
   bhr_llr_t                                           llr_q;
 
@@ -210,10 +227,20 @@ module bhr_lane_llr
   end
 
   // Form APP, extrinsic and magnitude side by side
+  // Both scaled values saturate for any SO of 1 or more once the input passes 2^15 or 2^16, so
+  // the inputs are limited there and the multiplies are narrower.
   always_comb begin
     app_d = AppW'(min_one_q) - AppW'(min_zero_q);
-    ext_d = ExtW'(min_one_q) - ExtW'(min_zero_q) - ExtW'(apri_q[MinStage]);
-    mag_d = app_d[AppW-1] ? AppW'(AppW'(min_zero_q) - AppW'(min_one_q)) : AppW'(app_d);
+    ext_full = ExtW'(min_one_q) - ExtW'(min_zero_q) - ExtW'(apri_q[MinStage]);
+    mag_full = app_d[AppW-1] ? AppW'(AppW'(min_zero_q) - AppW'(min_one_q)) : AppW'(app_d);
+    if (ext_full > ExtMax) begin
+      ext_d = ExtSatW'(ExtMax);
+    end else if (ext_full < -ExtMax) begin
+      ext_d = ExtSatW'(-ExtMax);
+    end else begin
+      ext_d = ExtSatW'(ext_full);
+    end
+    mag_d = (mag_full > MagMax) ? MagSatW'(MagMax) : MagSatW'(mag_full);
   end
 
   always_ff @(posedge clk_i) begin
@@ -230,16 +257,27 @@ module bhr_lane_llr
     end
   end
 
-  // Scale, round and drop the fraction
+  // Multiply by the low and high halves of SO
+  // Two short products replace one long one, and their sum is taken with the rounding.
+  always_ff @(posedge clk_i) begin
+    ext_low_q  <= ExtPartW'(ext_q) * ExtPartW'($signed({1'b0, so_q[SoLowW-1:0]}));
+    ext_high_q <= ExtPartW'(ext_q) * ExtPartW'($signed({1'b0, so_q[SO_W-1:SoLowW]}));
+    mag_low_q  <= MagPartW'(mag_q) * MagPartW'(so_q[SoLowW-1:0]);
+    mag_high_q <= MagPartW'(mag_q) * MagPartW'(so_q[SO_W-1:SoLowW]);
+    dec_part_q <= dec_q;
+  end
+
+  // Add the halves and the rounding constant, and drop the fraction
   always_comb begin
-    ext_scaled = ScaledW'(ext_q) * ScaledW'($signed({1'b0, so_q})) + ScaledW'(ScaleRound);
-    mag_scaled = MagScaledW'(mag_q) * MagScaledW'(so_q) + MagScaledW'(ScaleRound);
+    ext_rounded = (ScaledW'(ext_high_q) <<< SoLowW) + ScaledW'(ext_low_q) + ScaledW'(ScaleRound);
+    mag_rounded = (MagScaledW'(mag_high_q) << SoLowW) + MagScaledW'(mag_low_q) +
+        MagScaledW'(ScaleRound);
   end
 
   always_ff @(posedge clk_i) begin
-    llr_wide_q <= ext_scaled[ScaledW-1:SO_FRAC];
-    mag_wide_q <= mag_scaled[MagScaledW-1:SO_FRAC];
-    dec_wide_q <= dec_q;
+    llr_wide_q <= ext_rounded[ScaledW-1:SO_FRAC];
+    mag_wide_q <= mag_rounded[MagScaledW-1:SO_FRAC];
+    dec_wide_q <= dec_part_q;
   end
 
   // Clamp and merge the bit fields
@@ -275,5 +313,9 @@ module bhr_lane_llr
                                                      y_i, erase_i, known_i, gap_i}))
   `BHR_ASSERT(OutputKnown_A, valid_o |-> !$isunknown({idx_o, llr_o}))
   `BHR_ASSERT(LlrRange_A, valid_o |-> llr_o.ext != LlrMostNegative)
+
+  // Check that the limited inputs still saturate the outputs
+  `BHR_ASSERT_INIT(ExtLimit_A, ((LLR_MAX + 1) << SO_FRAC) - ScaleRound <= (1 << (ExtSatW - 1)) - 1)
+  `BHR_ASSERT_INIT(MagLimit_A, ((APPMAG_MAX + 1) << SO_FRAC) - ScaleRound <= (1 << MagSatW) - 1)
 
 endmodule

@@ -3,7 +3,7 @@ bhr_lane
 
 A lane runs one slot at a time. A slot holds four jobs of 64 trellis steps each: the forward acquisition FA, the forward recursion F, the backward acquisition BA and the backward recursion B. Every job has its own branch metric unit and its own recursion engine, and all four advance one radix-2 step per cycle in lockstep. F writes the forward metrics of its window into the alpha buffer. B reads them back in reverse order and hands alpha, beta and the branch costs of every bit to the LLR former, which returns one ``bhr_llr_t`` per cycle, bit 63 first. The block has two lanes, and the ingress gives them alternate positions.
 
-The unit is ``bhr_lane`` with two submodules. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (224 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
+The unit is ``bhr_lane`` with two submodules. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (240 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
 
 Interface
 ---------
@@ -50,23 +50,23 @@ Every slot follows one fixed timetable, whatever its jobs. Nothing inside a slot
      - Branch costs and the a-priori term of step c leave the BMUs
    * - T + 21 + c
      - Recursion step c in all four engines. F writes alpha[c] for c up to 62, B reads alpha[62 - c] for c up to 62
-   * - T + 28
+   * - T + 29
      - ``win_valid_o`` high
-   * - T + 29 + c
+   * - T + 30 + c
      - ``llr_valid_o`` high with index 63 - c
    * - T + 85
      - End states of FA and BA valid and held for the next slot
 
-The last LLR of a window (index 0) leaves at T + 92. With input and output at full rate, the merge returns the window buffer 32 cycles after index 0 arrives, so the credit is back at T + 124. The slot that needs the buffer again starts at T + 128, which leaves four cycles for the ingress to turn the credit into a slot start.
+The last LLR of a window (index 0) leaves at T + 93. With input and output at full rate, the merge returns the window buffer 32 cycles after index 0 arrives, so the credit is back at T + 125. The ingress turns it into a slot start two cycles later, at T + 127, and the slot that needs the buffer again starts at T + 128. One cycle of the loop is spare, so no further cycle may be added between the slot start and the merge.
 
 The descriptor comes exactly one cycle before index 63 of its window. At back-to-back slots that is the cycle in which index 0 of the previous window leaves, so the merge must take the descriptor and that last LLR in one cycle. An empty descriptor is sent at the same offset and no LLRs follow it.
 
 Recursion engines
 -----------------
 
-An engine first registers the 32 branch costs from its BMU together with the 16 differences of the two costs that enter each state. For the forward direction these are gamma({1, s}) - gamma({0, s}), and for the backward direction gamma({s, 1}) - gamma({s, 0}). In the step cycle each state forms both sums (metric plus cost) and, in parallel, the decision sum (metric one minus metric zero plus the cost difference). The sign bit of the decision sum, taken modulo 2^14, selects the smaller candidate, and a tie takes the candidate whose new bit is 0. The loop is therefore one three-input add, one select and the start and hold multiplexers.
+An engine first registers the 32 branch costs from its BMU together with the 16 differences of the two costs that enter each state. For the forward direction these are gamma({1, s}) - gamma({0, s}), and for the backward direction gamma({s, 1}) - gamma({s, 0}). In the step cycle each state forms both sums (metric plus cost) and, in parallel, the decision sum (metric one minus metric zero plus the cost difference). The sign bit of the decision sum, taken modulo 2^15, selects the smaller candidate, and a tie takes the candidate whose new bit is 0. The loop is therefore one three-input add, one select and the start and hold multiplexers.
 
-At step 0 the engine starts from the metrics given below instead of its register. This is the only point where an engine reads another, and it lets F and B take the acquisition end states in the cycle that FA and BA restart from zero.
+At step 0 the engine starts from the metrics given below instead of its register. This is the only point where an engine reads another, and it lets F and B take the acquisition end states in the cycle that FA and BA restart from zero. Each engine has its own registered step-0 flag, so the flag that drives the start select of one engine has 256 loads rather than the 1,024 of all four.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,7 @@ alpha[63] is never written to the RAM. F stores it in a register at step 63, and
 LLR former
 ----------
 
-The former is a pipeline of eight register stages with one add or one multiply at most per stage. It carries the bit index and the B record fields (``y``, ``erase``, ``known``, ``gap``) along with the data.
+The former is a pipeline of nine register stages with one add or one multiply at most per stage. It carries the bit index and the B record fields (``y``, ``erase``, ``known``, ``gap``) along with the data.
 
 .. list-table::
    :header-rows: 1
@@ -104,37 +104,40 @@ The former is a pipeline of eight register stages with one add or one multiply a
      - Result width
    * - 1
      - Capture alpha (from the RAM or the alpha[63] register), beta entering the B step, the 32 costs and a_s
-     - 14-bit metrics
+     - 15-bit metrics
    * - 2
-     - alpha' = alpha - alpha(0) and beta' = beta - beta(0), modulo 2^14, read as signed
-     - 14 bits signed
+     - alpha' = alpha - alpha(0) and beta' = beta - beta(0), modulo 2^15, read as signed
+     - 15 bits signed
    * - 3
      - M(p) = alpha'(p[4:1]) + gamma(p) + beta'(p[3:0])
-     - 16 bits signed
+     - 17 bits signed
    * - 4
      - Minimum of four for each quarter, separately over p[0] = 0 and p[0] = 1
-     - 16 bits signed
+     - 17 bits signed
    * - 5
      - Minimum of the four quarter minima
-     - 16 bits signed
+     - 17 bits signed
    * - 6
-     - APP = min1 - min0, ext = APP - a_s and abs(APP), side by side
-     - 17 and 18 bits
+     - APP = min1 - min0, ext = APP - a_s and abs(APP), side by side. ext is limited to +-32767 and abs(APP) to 65535
+     - 16 bits signed, 16 bits
    * - 7
-     - ext * SO + 512 and abs(APP) * SO + 512, shifted right by 10
-     - 17 and 15 bits
+     - ext and abs(APP) times the low four bits and the high four bits of SO
+     - 21 and 20 bits
    * - 8
+     - Sum of the two parts plus 512, shifted right by 10
+     - 15 and 14 bits
+   * - 9
      - Clamp the LLR to -31 to +31 and the magnitude to 63, merge the record fields
      - ``bhr_llr_t``
 
-Each minimum of four is formed with all six comparisons in parallel and one select. The hard decision is the sign of APP.
+Each minimum of four is formed with all six comparisons in parallel and one select. The hard decision is the sign of APP. The limits of stage 6 change no result: for any SO of 1 or more, an ext beyond 32767 in size already gives an LLR of +-31, and an abs(APP) beyond 65535 a magnitude of 63, and with SO = 0 both results are 0 either way. The limits keep the multiplies of stage 7 at 16 bits.
 
 SO belongs to the window. The lane latches it at the slot start, and the former moves it into the scaling stage when index 63 of a window enters stage 6. The next slot can latch a new SO while the previous window still drains, and the window keeps its own value.
 
 Control state and reset
 -----------------------
 
-The control state is reset by ``rst_ni``: the latched jobs, the slot lead-in counter, the BMU parities, the step counter, the engine run flags, the start selects, the alpha directions, the LLR valid pipeline and ``win_valid_o``. The metric registers, the cost registers, the alpha register, the latched SO and the LLR data stages are datapath and have no reset. Nothing depends on their value before the first slot that uses them.
+The control state is reset by ``rst_ni``: the latched jobs, the slot lead-in counter, the BMU parities, the step counter, the engine run flags, the step-0 flags, the start selects, the alpha directions, the LLR valid pipeline and ``win_valid_o``. The metric registers, the cost registers, the alpha register, the latched SO and the LLR data stages are datapath and have no reset. Nothing depends on their value before the first slot that uses them.
 
 Assertions
 ----------
@@ -160,7 +163,7 @@ Assertions
    * - ``AlphaReadOrder_A``, ``AlphaLastOrder_A``
      - Every alpha read, and the alpha[63] register, holds the window of the previous F job: written before the read and not yet overwritten
    * - ``MetricSpread_A``
-     - The spread of every engine's metrics stays below 2^13
+     - The spread of every engine's metrics stays below 2^14
    * - ``MetricKnown_A``, ``RunKnown_A``
      - Engine metrics and run flags are known once the engine has run
    * - ``WinLeadsLlr_A``, ``LlrFirst_A``
@@ -169,10 +172,28 @@ Assertions
      - Indices run 63 down to 0 on consecutive cycles
    * - ``InputKnown_A``, ``OutputKnown_A``, ``LlrRange_A``
      - The former takes and gives known values while valid, and no LLR is -32
+   * - ``ExtLimit_A``, ``MagLimit_A``
+     - Elaboration checks that the limits of stage 6 lie beyond the points where the outputs saturate
 
 Cover points record back-to-back slots with a B job, F and B starting from an acquisition, and an alpha read in a cycle with a write.
 
 Synthesis
 ---------
 
-At the ASAP7 slow corner the lane without its four BMUs comes to about 23,000 cells, 6,100 of them registers, and meets the 1.667 ns period. One engine alone meets it with wide margin, and the longest path of the lane is the SO multiply of stage 7.
+The table gives the figures of the two lanes in the whole design (``make synth``, 600 MHz, ASAP7 RVT cells at the slow corner, before layout). The lane figure includes its four BMUs, whose own figures are in *Branch metric unit*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells (both lanes)
+     - Worst slack in the synthesis report
+   * - Lane with its BMUs
+     - 581,772
+     - -280 ps (a BMU multiply)
+   * - Recursion engines (eight)
+     - 25,952
+     - -130 ps (step-0 select to the metric register)
+   * - LLR formers (two)
+     - 17,390
+     - -65 ps (ext times the low half of SO)
