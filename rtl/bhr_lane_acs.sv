@@ -5,7 +5,12 @@
 module bhr_lane_acs
   import bhr_pkg::*;
 #(
-    parameter bit BACKWARD = 1'b0
+    parameter bit BACKWARD = 1'b0,
+    // Reduced sizes are for the formal proofs only
+    parameter int unsigned MetricWidth = METRIC_W,
+    parameter int unsigned GammaWidth = GAMMA_W,
+    parameter int unsigned CostCap = COST_CAP,
+    parameter int unsigned ApriCap = APRI_CAP
 ) (
     input logic clk_i,
     // The assertion macros sample the reset in disable iff, which lint counts as a synchronous use.
@@ -13,22 +18,22 @@ module bhr_lane_acs
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input logic [NPAT-1:0][GAMMA_W-1:0] gamma_i,
+    input logic [NPAT-1:0][GammaWidth-1:0] gamma_i,
 
-    input logic                            start_i,
-    input logic                            run_i,
-    input logic [NSTATE-1:0][METRIC_W-1:0] init_i,
+    input logic                               start_i,
+    input logic                               run_i,
+    input logic [NSTATE-1:0][MetricWidth-1:0] init_i,
 
-    output logic [  NPAT-1:0][ GAMMA_W-1:0] gamma_o,
-    output logic [NSTATE-1:0][METRIC_W-1:0] enter_o,
-    output logic [NSTATE-1:0][METRIC_W-1:0] metric_o
+    output logic [  NPAT-1:0][ GammaWidth-1:0] gamma_o,
+    output logic [NSTATE-1:0][MetricWidth-1:0] enter_o,
+    output logic [NSTATE-1:0][MetricWidth-1:0] metric_o
 );
 
-  localparam int unsigned DiffW = GAMMA_W + 1;
+  localparam int unsigned DiffW = GammaWidth + 1;
 
-  typedef logic [NSTATE-1:0][METRIC_W-1:0] metric_vec_t;
+  typedef logic [NSTATE-1:0][MetricWidth-1:0] metric_vec_t;
 
-  logic [NPAT-1:0][GAMMA_W-1:0] gamma_q;
+  logic [NPAT-1:0][GammaWidth-1:0] gamma_q;
   logic [NSTATE-1:0][DiffW-1:0] diff_d;
   logic [NSTATE-1:0][DiffW-1:0] diff_q;
   metric_vec_t enter;
@@ -75,18 +80,18 @@ module bhr_lane_acs
   // Add, compare by the sign of the modular difference, select
   always_comb begin
     for (int unsigned state = 0; state < NSTATE; state++) begin
-      logic [METRIC_W-1:0] source_zero;
-      logic [METRIC_W-1:0] source_one;
-      logic [METRIC_W-1:0] sum_zero;
-      logic [METRIC_W-1:0] sum_one;
-      logic [METRIC_W-1:0] decision;
+      logic [MetricWidth-1:0] source_zero;
+      logic [MetricWidth-1:0] source_one;
+      logic [MetricWidth-1:0] sum_zero;
+      logic [MetricWidth-1:0] sum_one;
+      logic [MetricWidth-1:0] decision;
 
       source_zero = enter[branch_source(state, 0)];
       source_one = enter[branch_source(state, 1)];
-      sum_zero = source_zero + METRIC_W'(gamma_q[branch_pattern(state, 0)]);
-      sum_one = source_one + METRIC_W'(gamma_q[branch_pattern(state, 1)]);
-      decision = source_one - source_zero + METRIC_W'($signed(diff_q[state]));
-      metric_d[state] = decision[METRIC_W-1] ? sum_one : sum_zero;
+      sum_zero = source_zero + MetricWidth'(gamma_q[branch_pattern(state, 0)]);
+      sum_one = source_one + MetricWidth'(gamma_q[branch_pattern(state, 1)]);
+      decision = source_one - source_zero + MetricWidth'($signed(diff_q[state]));
+      metric_d[state] = decision[MetricWidth-1] ? sum_one : sum_zero;
     end
   end
 
@@ -101,9 +106,16 @@ module bhr_lane_acs
   assign enter_o  = enter;
   assign metric_o = metric_q;
 
-`ifndef SYNTHESIS
-  localparam int MetricHalf = 1 << (METRIC_W - 1);
+  // Check the metric range covers the spread and every compare
+  // Forward metrics spread by up to 4(C + A), and the two candidates of a compare differ by up to
+  // 5C + A. Both must stay below half the modulo range.
+  localparam int MetricHalf = 1 << (MetricWidth - 1);
 
+  `BHR_ASSERT_INIT(SpreadFits_A, 4 * (CostCap + ApriCap) < MetricHalf)
+  `BHR_ASSERT_INIT(CompareFits_A, 5 * CostCap + ApriCap < MetricHalf)
+  `BHR_ASSERT_INIT(GammaFits_A, CostCap + ApriCap < (1 << GammaWidth))
+
+`ifndef SYNTHESIS
   logic ran_q;
   int   spread;
 
