@@ -81,6 +81,7 @@ module bhr_lane
   metric_vec_t metric[NSTREAM];
   /* verilator lint_on UNUSEDSIGNAL */
   metric_vec_t init[NSTREAM];
+  logic [NSTREAM-1:0] chain;
   logic signed [GAMMA_W:0] apri_q;
 
   // Alpha buffer
@@ -194,11 +195,17 @@ module bhr_lane
     end
   end
 
-  // Pick the start states
-  assign init[STR_FA] = '0;
-  assign init[STR_BA] = '0;
-  assign init[STR_F]  = f_from_acq_q ? metric[STR_FA] : '0;
-  assign init[STR_B]  = b_from_acq_q ? metric[STR_BA] : '0;
+  // Chain F to FA and B to BA
+  // The from_acq flags choose between two finished ACS results in the engine, so they do not
+  // fan out in front of an adder.
+  assign init[STR_FA]  = '0;
+  assign init[STR_BA]  = '0;
+  assign init[STR_F]   = metric[STR_FA];
+  assign init[STR_B]   = metric[STR_BA];
+  assign chain[STR_FA] = 1'b0;
+  assign chain[STR_BA] = 1'b0;
+  assign chain[STR_F]  = f_from_acq_q;
+  assign chain[STR_B]  = b_from_acq_q;
 
   // Run the four streams
   for (genvar stream = 0; stream < NSTREAM; stream++) begin : g_stream
@@ -215,12 +222,14 @@ module bhr_lane
     );
 
     bhr_lane_acs #(
-        .BACKWARD(stream == int'(STR_BA) || stream == int'(STR_B))
+        .BACKWARD(stream == int'(STR_BA) || stream == int'(STR_B)),
+        .CHAINED (stream == int'(STR_F) || stream == int'(STR_B))
     ) u_acs (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .gamma_i (gamma[stream]),
         .start_i (start_q[stream]),
+        .chain_i (chain[stream]),
         .run_i   (run_q[stream]),
         .init_i  (init[stream]),
         .gamma_o (step_gamma[stream]),

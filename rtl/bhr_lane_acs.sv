@@ -6,6 +6,8 @@ module bhr_lane_acs
   import bhr_pkg::*;
 #(
     parameter bit BACKWARD = 1'b0,
+    // Builds the second ACS that starts a job from init_i
+    parameter bit CHAINED = 1'b0,
     // Reduced sizes are for the formal proofs only
     parameter int unsigned MetricWidth = METRIC_W,
     parameter int unsigned GammaWidth = GAMMA_W,
@@ -21,8 +23,12 @@ module bhr_lane_acs
     input logic [NPAT-1:0][GammaWidth-1:0] gamma_i,
 
     input logic                               start_i,
+    input logic                               chain_i,
     input logic                               run_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only a chained engine reads the metrics it starts from.
     input logic [NSTATE-1:0][MetricWidth-1:0] init_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic [  NPAT-1:0][ GammaWidth-1:0] gamma_o,
     output logic [NSTATE-1:0][MetricWidth-1:0] enter_o,
@@ -32,11 +38,15 @@ module bhr_lane_acs
   localparam int unsigned DiffW = GammaWidth + 1;
 
   typedef logic [NSTATE-1:0][MetricWidth-1:0] metric_vec_t;
+  typedef logic [NPAT-1:0][GammaWidth-1:0] gamma_vec_t;
+  typedef logic [NSTATE-1:0][DiffW-1:0] diff_vec_t;
 
-  logic [NPAT-1:0][GammaWidth-1:0] gamma_q;
-  logic [NSTATE-1:0][DiffW-1:0] diff_d;
-  logic [NSTATE-1:0][DiffW-1:0] diff_q;
-  metric_vec_t enter;
+  gamma_vec_t  gamma_q;
+  diff_vec_t   diff_d;
+  diff_vec_t   diff_q;
+  metric_vec_t loop_next;
+  metric_vec_t fresh_next;
+  metric_vec_t chain_next;
   metric_vec_t metric_d;
   metric_vec_t metric_q;
 
@@ -60,6 +70,28 @@ module bhr_lane_acs
     return pattern[PAT_W-1:1];
   endfunction
 
+  // Add, compare by the sign of the modular difference, select
+  // The decision is one three-input sum, so it maps to a 3:2 row and one carry chain.
+  function automatic metric_vec_t step(input metric_vec_t from, input gamma_vec_t costs,
+                                       input diff_vec_t cost_diff);
+    metric_vec_t next;
+    for (int unsigned state = 0; state < NSTATE; state++) begin
+      logic [MetricWidth-1:0] source_zero;
+      logic [MetricWidth-1:0] source_one;
+      logic [MetricWidth-1:0] sum_zero;
+      logic [MetricWidth-1:0] sum_one;
+      logic [MetricWidth-1:0] decision;
+
+      source_zero = from[branch_source(state, 0)];
+      source_one = from[branch_source(state, 1)];
+      sum_zero = source_zero + MetricWidth'(costs[branch_pattern(state, 0)]);
+      sum_one = source_one + MetricWidth'(costs[branch_pattern(state, 1)]);
+      decision = source_one - source_zero + MetricWidth'($signed(cost_diff[state]));
+      next[state] = decision[MetricWidth-1] ? sum_one : sum_zero;
+    end
+    return next;
+  endfunction
+
   // Difference of the two branch costs into every state
   always_comb begin
     for (int unsigned state = 0; state < NSTATE; state++) begin
@@ -74,24 +106,34 @@ module bhr_lane_acs
     diff_q  <= diff_d;
   end
 
-  // Start from the given metrics at step 0
-  assign enter = start_i ? init_i : metric_q;
+  // Step from the register
+  assign loop_next = step(metric_q, gamma_q, diff_q);
 
-  // Add, compare by the sign of the modular difference, select
+  // Step from equal metrics: the cheaper branch alone, as the ACS with zero inputs picks it
   always_comb begin
     for (int unsigned state = 0; state < NSTATE; state++) begin
-      logic [MetricWidth-1:0] source_zero;
-      logic [MetricWidth-1:0] source_one;
-      logic [MetricWidth-1:0] sum_zero;
-      logic [MetricWidth-1:0] sum_one;
-      logic [MetricWidth-1:0] decision;
+      fresh_next[state] = diff_q[state][DiffW-1] ? MetricWidth'(gamma_q[branch_pattern(state, 1)]) :
+          MetricWidth'(gamma_q[branch_pattern(state, 0)]);
+    end
+  end
 
-      source_zero = enter[branch_source(state, 0)];
-      source_one = enter[branch_source(state, 1)];
-      sum_zero = source_zero + MetricWidth'(gamma_q[branch_pattern(state, 0)]);
-      sum_one = source_one + MetricWidth'(gamma_q[branch_pattern(state, 1)]);
-      decision = source_one - source_zero + MetricWidth'($signed(diff_q[state]));
-      metric_d[state] = decision[MetricWidth-1] ? sum_one : sum_zero;
+  // Step from the metrics of another engine
+  if (CHAINED) begin : g_chain
+    assign chain_next = step(init_i, gamma_q, diff_q);
+  end else begin : g_fresh_only
+    assign chain_next = fresh_next;
+  end
+
+  // Pick the start after the adders
+  // The start flags select between finished results, so their fan-out settles while the sums
+  // are formed and the loop stays register, ACS, register.
+  always_comb begin
+    if (!start_i) begin
+      metric_d = loop_next;
+    end else if (chain_i) begin
+      metric_d = chain_next;
+    end else begin
+      metric_d = fresh_next;
     end
   end
 
@@ -102,8 +144,18 @@ module bhr_lane_acs
     end
   end
 
+  // Give the metrics entering the step, for the alpha buffer and the LLR former
+  always_comb begin
+    if (!start_i) begin
+      enter_o = metric_q;
+    end else if (chain_i && CHAINED) begin
+      enter_o = init_i;
+    end else begin
+      enter_o = '0;
+    end
+  end
+
   assign gamma_o  = gamma_q;
-  assign enter_o  = enter;
   assign metric_o = metric_q;
 
   // Check the metric range covers the spread and every compare
@@ -114,6 +166,12 @@ module bhr_lane_acs
   `BHR_ASSERT_INIT(SpreadFits_A, 4 * (CostCap + ApriCap) < MetricHalf)
   `BHR_ASSERT_INIT(CompareFits_A, 5 * CostCap + ApriCap < MetricHalf)
   `BHR_ASSERT_INIT(GammaFits_A, CostCap + ApriCap < (1 << GammaWidth))
+
+  // Check the start flags
+  `BHR_ASSERT_KNOWN(StartKnown_A, start_i)
+  if (!CHAINED) begin : g_chain_check
+    `BHR_ASSERT(ChainBuilt_A, !(run_i && start_i && chain_i))
+  end
 
 `ifndef SYNTHESIS
   logic ran_q;
