@@ -1,0 +1,10 @@
+# Unit tests: one entry name:tbtop:plusargs each (plusargs comma-separated), built from dv/*/tbtop.f
+UNIT_TESTS := \
+  bmu_random:tb_bmu:+test=random,+seed=101,+cycles=400000 \
+  bmu_corners:tb_bmu:+test=corners,+seed=102 \
+  bmu_parity:tb_bmu:+test=parity,+seed=103,+cycles=200000 \
+  lane_random:tb_lane:+profile=random,+lane=0,+seed=201 \
+  lane_random_odd:tb_lane:+profile=random,+lane=1,+seed=202 \
+  lane_back_to_back:tb_lane:+profile=back_to_back,+lane=0,+seed=203 \
+  lane_corners:tb_lane:+profile=corners,+lane=1,+seed=204 \
+  lane_reset:tb_lane:+profile=reset,+lane=0,+seed=205
