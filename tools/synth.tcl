@@ -3,8 +3,8 @@
 # Take the settings from the command line
 # Words come in pairs, such as "-lib FILE". Repeated names add up.
 set settings [dict create top {} list {} include {} lib {} lef {} rc {} dont_use {} sdc {} \
-  out {} threads 1 reset {} unit {} param {} paths 5 effort medium]
-set single {top list sdc out threads reset rc paths effort}
+  out {} threads 1 reset {} unit {} param {} paths 5 effort medium goal speed]
+set single {top list sdc out threads reset rc paths effort goal}
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl: settings come in pairs of name and value: $argv"
 }
@@ -109,8 +109,8 @@ foreach entry [dict get $settings unit] {
 }
 
 # Synthesize
-progress "synthesizing $top at [dict get $settings effort] effort"
-synthesize -effort [dict get $settings effort]
+progress "synthesizing $top at [dict get $settings effort] effort for [dict get $settings goal]"
+synthesize -effort [dict get $settings effort] -goal [dict get $settings goal]
 write_netlist $out/$top.v
 progress "netlist written to $out/$top.v"
 
