@@ -54,7 +54,7 @@ The tests are listed in ``dv/unit.mk``. You run one with ``make test-NAME``, and
      - Short and one-window sectors, a-priori LLRs at both extremes, erasure bursts across window edges, snapshots released at the last legal cycle
    * - ``lane_reset``
      - ``+profile=reset``
-     - Four runs, each cut by a reset while a B job forms LLRs
+     - Four runs of 40 sectors, the first three cut by a reset while a B job forms LLRs
 
 A test also fails when a corner that it requires was never reached, so that a change in the stimulus cannot quietly remove a check. The covergroups (``bmu_cg``, ``slot_cg`` and ``llr_cg``) record the same corners for ``make coverage``.
 
