@@ -21,6 +21,9 @@ Run ``make synth``. The netlist and the reports are written to ``build/synth``, 
    * - ``SYNTH_EFFORT``
      - ``medium``
      - Effort of the synthesizer (``low``, ``medium``, ``high``, ``max``)
+   * - ``SYNTH_GOAL``
+     - ``speed``
+     - Goal of the synthesizer (``balanced``, ``area``, ``speed``, ``power``). Speed came out about 90 ps better than balanced at the same area
    * - ``SYNTH_PATHS``
      - 5
      - Paths in each report of a unit
@@ -76,7 +79,7 @@ No clock uncertainty is set, so the slack below has no margin for the clock tree
 Results
 -------
 
-Every figure in this section was measured by ``make synth`` with the default settings, except where a row names another command.
+Every figure in this section was measured by ``make synth`` with the default settings (medium effort, speed goal) on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -85,23 +88,25 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 566,769
+     - 640,680
    * - Registers
-     - 75,339
+     - 107,423
    * - Area
-     - 81,989 um\ :sup:`2`, of which 3,669 um\ :sup:`2` are macros
+     - 96,306 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - -226.1 ps
+     - -219.4 ps
    * - Total negative slack, timing report
-     - -401,634 ps over 6,471 ends
+     - -487,550 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - -90 ps
+     - -73 ps
    * - Run time on 2 threads
-     - 26 to 35 s of CPU, 38 to 79 s of wall time depending on the load of the machine, 550 MB of memory
+     - about 80 s of wall time
 
-The timing report takes the clock as ideal and estimates each wire from its fan-out. The synthesizer builds against its own estimate of the layout and spends every picosecond it does not need on area, so its latest paths end within a few picoseconds of the period by that estimate (the BMU at +21 ps, the ACS at -0.4 ps and the LLR former at +1 ps in ``estimate.rpt``). The timing report, with heavier wires, shows how far such a path falls behind when its wires come out longer. A path on the list below is long in logic, not only in wire, and needs an RTL change to leave margin for layout.
+The clock is not met. The timing report takes the clock as ideal and estimates each wire from its fan-out, and the synthesizer's own layout estimate is about 150 ps kinder. Both name the same paths.
+
+Two rounds of RTL changes were made against the paths of the first run (worst slack -226.1 ps on 566,769 cells, at the older fixed point with 14-bit metrics). Every coefficient that a BMU pattern unit reads is now selected by the parity a stage before its use, the tap products are split into halves, the error is made positive before it is squared, the cap and the a-priori add are rebalanced over the last two stages, the LLR former's scaling multiply has a stage of its own, the recursion engines step from a chained start in a second ACS so that no start selection sits in the loop, the ingress registers its ring checks a cycle ahead, and the CSR counters register their steps. The ingress, the converter and the coefficient bank now pass with margin. The fixed-point study meanwhile widened the whitened error to five fraction bits and the metrics to 15 bits, which grew the BMU multiplies. What is left is listed below and in the known issues of the README.
 
 Units
 ~~~~~
@@ -123,77 +128,77 @@ A path belongs to the unit in which it ends. Cells and area count every place of
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 10,347
-     - 2,537
-     - -32.7
+     - 10,516
+     - 2,557
+     - +141.2
      - 12
-     - ``s_axis_tvalid_i`` to ``u_ingress/u_intake/ready_q``
+     - ``u_sched/next_pos_q`` to ``u_sched/next_pos_q``
    * - BMU
      - ``bhr_bmu``
      - 8
-     - 467,112
-     - 63,196
-     - -226.1
-     - 36
-     - ``u_bmu/parity_q[5]`` to ``u_bmu/g_pattern[29].g_built.u_pattern/scaled_q[31]``
+     - 533,648
+     - 76,527
+     - -219.4
+     - 35
+     - ``u_pattern/scale_q`` to ``u_pattern/scaled_q`` (times rm)
    * - Lane ACS
      - ``bhr_lane_acs``
      - 8
-     - 24,302
-     - 3,871
-     - -155.0
-     - 29
-     - ``u_lane/step_first_q`` to ``g_stream[3].u_acs/metric_q[126]``
+     - 28,070
+     - 4,418
+     - -63.2
+     - 25
+     - ``g_stream[0].u_acs/metric_q`` to ``g_stream[1].u_acs/metric_q`` (chained start)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 16,152
-     - 2,606
-     - -189.0
-     - 30
-     - ``u_llr/so_q[2]`` to ``u_llr/llr_wide_q[14]``
+     - 17,410
+     - 2,851
+     - -47.8
+     - 24
+     - ``u_llr/so_q`` to ``u_llr/ext_low_q``
    * - Merge
      - ``bhr_merge``
      - 1
-     - 6,527
-     - 927
-     - +362.7
-     - 11
-     - ``u_merge/u_order_fifo/read_ptr_q[0]`` to ``u_merge/skid_q[63]``
+     - 6,514
+     - 926
+     - +372.6
+     - 10
+     - ``u_merge/write_ptr_q`` to ``u_merge/odd_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
-     - 1,129
-     - 166
-     - +649.2
-     - 12
-     - ``u_coef/u_init/write_q`` to ``u_coef/u_conv/rounded_q[0][36]``
+     - 1,182
+     - 174
+     - +379.6
+     - 15
+     - ``u_init/write_q`` to ``u_conv/rounded_q``
    * - CSR
      - ``bhr_csr``
      - 1
-     - 702
-     - 138
-     - +0.6
-     - 28
-     - ``u_ingress/u_intake/ev_q[5]`` to ``u_csr/u_framing_count/count_q[1]``
+     - 687
+     - 139
+     - -40.1
+     - 29
+     - ``u_dropped_status_count/count_q`` to itself (32-bit increment)
    * - Lane (whole)
      - ``bhr_lane``
      - 2
-     - 511,860
-     - 71,989
-     - -226.1
-     - 36
+     - 585,120
+     - 86,238
+     - -219.4
+     - 35
      - as the BMU
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 31,481
-     - 6,097
-     - +26.4
-     - 20
-     - ``u_coef/u_access/req_q[41]`` to ``u_coef/dirty_q[9]``
+     - 31,887
+     - 6,162
+     - +77.5
+     - 17
+     - ``u_access/req_q`` to ``dirty_q``
 
-Levels count the cells of the path after the launching register, buffers included. The paths of the BMU, the ACS and the LLR former start and end inside ``g_lane[0].u_lane``, and the same paths in ``g_lane[1]`` have the same slack.
+Levels count the cells of the path after the launching register, buffers included. The synthesizer builds most of these sums as chains of full adders. The remaining BMU paths are each a single product of at most 26 by 8 bits (the square times the reciprocal), 13 by 13 bits (the square) or 12 by 7 bits (a half tap product), which a faster carry network would fit into the period.
 
 Failing ends
 ~~~~~~~~~~~~
@@ -202,51 +207,43 @@ Failing ends
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 10 28
+   :widths: 50 20 30
 
    * - Register (in every place)
      - Slack (ps)
      - Ends
-     - Starts at
-   * - ``u_bmu/.../u_pattern/scaled_q``
-     - -226.1
-     - 1,992
-     - scale parity, ``parity_q[5]``
-   * - ``u_llr/llr_wide_q``
-     - -189.0
-     - 8
-     - ``u_llr/so_q``
-   * - ``u_bmu/.../u_pattern/product2_q``
-     - -159.2
-     - 904
-     - tap parity, ``parity_q[2]``
-   * - ``u_bmu/.../u_pattern/cost_q``
-     - -159.0
-     - 1,408
-     - shift parity, ``parity_q[6]``
-   * - ``u_acs/metric_q``
-     - -155.0
-     - 1,230
-     - ``u_lane/step_first_q``
-   * - ``u_bmu/.../u_pattern/product1_q``
-     - -155.0
+   * - ``u_pattern/scaled_q`` (times rm)
+     - -219.4
+     - 2,488
+   * - ``u_pattern/low2_q`` (tap 2 product)
+     - -170.6
+     - 712
+   * - ``u_pattern/square_q``
+     - -168.3
      - 840
-     - tap parity, ``parity_q[2]``
-   * - ``u_bmu/.../u_pattern/square_q``
-     - -41.8
+   * - ``u_pattern/low1_q`` (tap 1 product)
+     - -145.3
+     - 696
+   * - ``u_pattern/high2_q``
+     - -90.6
      - 88
-     - ``u_pattern/error_q``
-   * - ``u_ingress/u_intake/ready_q``
-     - -32.7
-     - 1
-     - ``s_axis_tvalid_i``
-
-Three paths are close to the period without failing and should be watched: the 32-bit event counters of the CSR (+0.6 ps), the dirty bits of the coefficient bank (+26 ps) and the snapshot bus from ``u_coef/snap_q`` into the BMUs, which crosses the die and which the layout estimate already puts 12 ps late at the border of each lane. A build at high effort (``make synth SYNTH_EFFORT=high``), which trades more of the slack for area, made all three fail.
+   * - ``u_acs/metric_q``
+     - -63.2
+     - 104
+   * - ``u_llr/ext_low_q``
+     - -47.8
+     - 6
+   * - ``u_csr/u_dropped_status_count/count_q``
+     - -40.1
+     - 23
+   * - ``u_pattern/high1_q``
+     - -36.4
+     - 88
 
 Layout at closure
 -----------------
 
-The layout flow is limited to 40,000 cells a block, so the whole design (566,769 cells) and a whole lane (255,930 cells) cannot be laid out in one piece. At closure every unit is laid out by itself, from the same RTL, with one layout configuration (``syn/config.mk``) and the constraints above. The top module and its parameters are given on the command line, for example ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``, and the netlist comes from ``make synth`` with the same top and parameters.
+The layout flow is limited to 40,000 cells a block, so the whole design (640,680 cells) and a whole lane (292,560 cells) cannot be laid out in one piece. At closure every unit is laid out by itself, from the same RTL, with one layout configuration (``syn/config.mk``) and the constraints above. The top module and its parameters are given on the command line, for example ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``, and the netlist comes from ``make synth`` with the same top and parameters.
 
 .. list-table::
    :header-rows: 1
@@ -258,36 +255,36 @@ The layout flow is limited to 40,000 cells a block, so the whole design (566,769
      - Notes
    * - ``bhr_ingress``
      - whole
-     - 10,347
+     - 10,516
      - Holds the two sample stores (4 macros)
    * - ``bhr_bmu``
      - ``PATTERNS=16``
-     - 30,080
-     - Measured by ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``. ``PATTERNS=20`` gives 37,267 cells, too close to the limit.
+     - 34,002
+     - Measured by ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``. A full BMU is about 66,700 cells.
    * - ``bhr_lane_acs``
      - whole
-     - about 3,000
-     - Laid out twice, with ``BACKWARD=0`` and ``BACKWARD=1``
+     - about 3,500
+     - Laid out four times, forward and backward, each plain and chained
    * - ``bhr_lane_llr``
      - whole
-     - 8,076
+     - 8,705
      -
    * - ``bhr_merge``
      - whole
-     - 6,527
+     - 6,514
      -
    * - ``bhr_coef``
      - whole
-     - 31,481
+     - 31,887
      - With the converter and the coefficient RAM (4 macros). Synthesized alone (``make synth TOP=bhr_coef SYNTH_UNITS=``) it comes to 36,729 cells, because no logic is shared with its neighbours.
    * - ``bhr_csr``
      - whole
-     - 702
+     - 687
      -
 
 Note these limits of the plan:
 
-- A BMU with 16 pattern units drives its parity and snapshot nets into half the loads of the full unit. Its pattern units are identical, so the layout shows every path of one pattern unit, but the fan-out of these nets must be judged from ``make synth`` or removed by registering the selected coefficients in the BMU.
+- A BMU with 16 pattern units drives its parity and snapshot nets into half the loads of the full unit. Its pattern units are identical, so the layout shows every path of one pattern unit, but the fan-out of these nets must be judged from ``make synth``.
 - The lane's own logic (step control and the alpha buffer with its four macros) is not laid out. A lane with fewer pattern units would feed constant branch costs into its ACS units, which would then be built far smaller than the real ones, so it is no substitute.
 - Paths between units are checked only in ``make synth`` and through the port budgets of the constraints. A unit laid out alone gives 30% of the period to each side of every port, which is stricter than most internal ports need.
 
