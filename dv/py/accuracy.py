@@ -1,6 +1,7 @@
 # Accuracy check of detector dumps
 
 import argparse
+import json
 import sys
 
 import numpy as np
@@ -73,6 +74,7 @@ def parse_args(argv):
     parser.add_argument("--llr", action="append", required=True, help="LLR dump (repeat for one per sector)")
     parser.add_argument("--app", action="append", default=[], help="APP dump (repeat for one per sector)")
     parser.add_argument("--exact", action="store_true", help="also require bit-exact agreement with the integer model")
+    parser.add_argument("--results", help="write every figure to this JSON file")
     parser.add_argument("--ber-range", type=float, nargs=2, default=(3e-3, 3e-2), metavar=("LOW", "HIGH"),
                         help="raw bit-error rate the sectors must show for the targets to apply")
     parser.add_argument("--cost-shift", type=int, default=DEFAULT_PARAMS.cost_shift)
@@ -132,6 +134,8 @@ def main(argv=None):
     raw_errors = sum(int(np.sum((references[index][0] < 0) != sectors[index].bits)) for index in clean)
     failures = []
     raw_ber = raw_errors / clean_bits if clean_bits else float("nan")
+    results = {"sectors": len(sectors), "bits": total_bits, "clean_sectors": len(clean), "raw_ber": raw_ber,
+               "ber_range": list(args.ber_range), "decisions_from": source}
     print("raw BER of the reference %.3e on %d sectors without erasures" % (raw_ber, len(clean)))
     if not clean_bits or not args.ber_range[0] <= raw_ber <= args.ber_range[1]:
         failures.append("raw BER outside %.1e..%.1e, so the targets do not apply" % tuple(args.ber_range))
@@ -140,6 +144,10 @@ def main(argv=None):
     print("hard-decision mismatch %.3e (%d of %d, from %s), target at most %.0e"
           % (rate, mismatches, total_bits, source, TARGET_MISMATCH))
     print("LLR within 1 LSB on %.5f of bits, target at least %.2f" % (fraction, TARGET_LLR_FRACTION))
+    results.update(mismatches=mismatches, mismatch_rate=rate, mismatch_limit=TARGET_MISMATCH,
+                   llr_close_fraction=fraction, llr_close_limit=TARGET_LLR_FRACTION,
+                   burst_llr_limit=TARGET_BURST_LLR, burst_errors_limit=TARGET_BURST_ERRORS,
+                   burst_guard=BURST_GUARD, bursts=[])
     if rate > TARGET_MISMATCH:
         failures.append("hard-decision mismatch")
     if fraction < TARGET_LLR_FRACTION:
@@ -160,6 +168,8 @@ def main(argv=None):
                                                       sector.bits, start, length)
             print("%s: burst %d+%d, max |LLR| inside %d, added errors beyond %d bits %d left %d right, %d near"
                   % (args.sectors[index], start, length, inside, BURST_GUARD, left, right, near))
+            results["bursts"].append({"sector": args.sectors[index], "start": start, "length": length,
+                                      "inside": inside, "left": left, "right": right, "near": near})
             if inside > TARGET_BURST_LLR:
                 failures.append("LLR magnitude inside the burst at %d" % start)
             if left + right > TARGET_BURST_ERRORS:
@@ -168,6 +178,7 @@ def main(argv=None):
     # Compare with the integer model
     if args.exact:
         differing = 0
+        results["first_differences"] = []
         for index, sector in enumerate(sectors):
             model = detector.detect(sector.samples, sector.priors, sector.erased, coefficients, params)
             wrong = model.llr != llrs[index]
@@ -175,12 +186,20 @@ def main(argv=None):
                 wrong |= model.app != apps[index]
             differing += int(np.sum(wrong))
             if wrong.any():
-                print("%s: first difference from the integer model at bit %d"
-                      % (args.sectors[index], int(np.flatnonzero(wrong)[0])))
+                first = int(np.flatnonzero(wrong)[0])
+                results["first_differences"].append({"sector": args.sectors[index], "bit": first,
+                                                     "count": int(np.sum(wrong)), "model": int(model.llr[first]),
+                                                     "dump": int(llrs[index][first])})
+                print("%s: first difference from the integer model at bit %d" % (args.sectors[index], first))
         print("bits differing from the integer model: %d" % differing)
+        results["differing"] = differing
         if differing:
             failures.append("not bit-exact")
 
+    results["failures"] = failures
+    if args.results:
+        with open(args.results, "w") as handle:
+            json.dump(results, handle, indent=1)
     if failures:
         print("FAIL: %s" % "; ".join(failures))
         return 1

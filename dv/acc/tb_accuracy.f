@@ -1,0 +1,5 @@
+dv/tb/bhr_tb_if.sv
+dv/tb/bhr_model_pkg.sv
+dv/tb/bhr_tb_pkg.sv
+dv/acc/bhr_acc_pkg.sv
+dv/acc/tb_accuracy.sv
