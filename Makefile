@@ -27,7 +27,9 @@ STUDY_ARGS ?=
 ACCURACY_ARGS ?=
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= bhr_ingress_intake bhr_ingress_sched bhr_ingress_reader bhr_ingress_stream \
+  bhr_bmu_pattern bhr_lane bhr_lane_acs bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
+  bhr_coef_conv bhr_coef_init bhr_coef_status bhr_csr
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 600
 
@@ -73,7 +75,7 @@ help:
 	@echo "  coverage    the tests under Verilator with line and user coverage"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
-	@echo "  accuracy    the accuracy check (ACCURACY_ARGS)"
+	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
 	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
@@ -189,8 +191,18 @@ mutants:
 study:
 	$(PYTHON) dv/py/study.py $(STUDY_ARGS)
 
-accuracy:
-	$(PYTHON) dv/py/accuracy.py $(ACCURACY_ARGS)
+# Accuracy and erasure figures of the RTL
+ACC_DIR := $(BUILD)/accuracy
+ACC_SIM_DIR := $(BUILD)/acc_sim
+accuracy: $(RTL_LIST)
+	@mkdir -p $(ACC_SIM_DIR)
+	@echo "make accuracy: building tb_accuracy ($(SIM))"
+	@$(call sim_build_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f) \
+	  > $(ACC_SIM_DIR)/build.log 2>&1 || { tail -n 20 $(ACC_SIM_DIR)/build.log; \
+	  echo "make accuracy: FAILED, tb_accuracy did not build"; exit 1; }
+	@$(PYTHON) dv/acc/run_accuracy.py --out $(ACC_DIR) --log $(ACC_SIM_DIR)/sim.log \
+	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ACCURACY_ARGS) -- \
+	  $(call sim_run_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f,@PLUSARGS@)
 
 # Synthesis
 SYNTH_DIR := $(BUILD)/synth
