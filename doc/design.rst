@@ -103,7 +103,21 @@ Each ACS forms its select from the difference of the two predecessor metrics plu
 Merge
 -----
 
-Every slot hands the merge one window descriptor, empty or not, in slot order. The merge consumes descriptors alternately from lane 0 and lane 1, skips empty ones, and drains full windows in natural order from two buffers per lane. When a buffer is drained it pulses ``buf_release`` to the ingress, which keeps a credit count per lane. The output register is a skid buffer, so ``m_axis_tready_i`` has no combinational path into the merge. Every output transfer also presents a candidate record (decision, APP magnitude, sample, erase and known bits, distance) for adaptation.
+Every slot hands the merge one window descriptor, empty or not, in slot order. The merge consumes descriptors alternately from lane 0 and lane 1, skips empty ones, and drains full windows in natural order from two buffers per lane. When a buffer is drained it pulses ``buf_release`` to the ingress, which keeps a credit count per lane. The output register is a skid buffer, so ``m_axis_tready_i`` has no combinational path into the merge. Every output transfer also presents a candidate record for adaptation (``cand_valid`` and ``cand`` in ``bhr_ddnp``), in the cycle of the transfer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``tag``, ``training``
+     - The sector's tag and training flag, as taken from its first beat
+   * - ``first``, ``last``
+     - The transfer is the sector's first, or last, output beat
+   * - ``bit0``, ``bit1``
+     - For each of the beat's two bits: ``ext`` (the output LLR), ``dec`` (the hard decision, 1 when APP < 0), ``appmag`` (the APP magnitude of *Interface specification*), ``y`` (the sample), ``erase`` (erased, after clip erasure), ``known`` (the known bit), and ``gap``, the distance to the next erased bit after this one within the sector (the smallest j - k over erased bits j > k), saturating at 64
+
+The record is internal. It is specified here because adaptation will consume it and because the top-level testbench checks it against the model.
 
 Coefficient bank
 ----------------
