@@ -52,10 +52,22 @@ sim_run_verilator = $(2)/simv +verilator+rand+reset+2 +verilator+seed+$(SEED) \
   $(if $(COVERAGE),+verilator+coverage+file+$(5)) $(4)
 sim_fail_re_verilator := %(Error|Fatal)
 
-# Coverage summary
+# Coverage merge and annotation
 # Arguments: annotation folder, merged data file, info file, data files.
 coverage_report_cmd = $(VERILATOR_COVERAGE) --annotate $(1) --annotate-all --annotate-min 1 \
   --write $(2) --write-info $(3) $(4)
+
+# Coverage summary of the design, read from the merged data
+# Arguments: merged data file, exclusion file, design sources, lowest percentage per file.
+# verilator_coverage prints one figure over all files and kinds. Its info file makes a branch of
+# every point on a line that holds more than one, blocks included, and none of a case arm alone
+# on its line, so the points are counted here. A point is keyed by file, line, column and kind,
+# which merges the instances and parameter sets of a module. Points of kind "block" are
+# statement blocks. Every other kind (if, else, elsif, case, cond_then, cond_else) is one arm
+# of a decision, whether Verilator types it "line" or "branch". A line is covered when a point
+# whose span holds it was hit.
+coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -f tools/coverage_summary.awk $(2) $(1)
+
 
 # Versions, as the tools print them
 VERSION_TOOLS = $(POPPY) $(GATESYN) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT)
