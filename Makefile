@@ -72,7 +72,7 @@ help:
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
-	@echo "  coverage    the tests under Verilator with line and user coverage"
+	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
@@ -171,15 +171,23 @@ test-%: $(RTL_LIST)
 	@$(call summarize,$*)
 
 # Coverage
+# Every test runs, and the figures are written even when one fails, but the target then fails.
+COVERAGE_LIMIT ?= 90
+RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
-	@set -o pipefail; $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; status=$$?; \
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
+	echo "Merging $${#data[@]} coverage files"; \
 	$(call coverage_report_cmd,$(COVERAGE_DIR)/annotated,$(COVERAGE_DIR)/merged.dat,$(strip \
-	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) | tee $(COVERAGE_DIR)/summary.txt; \
-	echo "Annotated sources are in $(COVERAGE_DIR)/annotated"; \
+	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) > $(COVERAGE_DIR)/annotate.log 2>&1 || { \
+	  cat $(COVERAGE_DIR)/annotate.log; echo "verilator_coverage failed"; exit 1; }; \
+	set -o pipefail; $(call coverage_summary_cmd,$(COVERAGE_DIR)/merged.dat,$(strip \
+	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT)) | tee $(COVERAGE_DIR)/summary.txt \
+	  || status=1; \
+	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
 # Mutants

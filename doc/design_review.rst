@@ -41,7 +41,7 @@ The architecture was reviewed before any RTL was written, by reviewers who had n
      - The distance to the next erasure saturates at the largest margin, so a margin of 63 either freezes every update or misses an erasure 63 bits ahead.
      - medium
      - The distance saturates at 64.
-     - Not yet covered by a committed test. The field reaches only the candidate records, which adaptation will consume, and its checks come with that unit
+     - ``erasure_bursts``, with erasures exactly 63 and 64 bits after a bit. The distance field of every candidate record is checked in every test
    * - 7
      - The first windows after reset read an unwritten store entry, and later sectors whiten their first bits with the previous sector's samples.
      - medium

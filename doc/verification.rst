@@ -6,7 +6,7 @@ The top-level testbench drives ``bhr_ddnp`` through its four ports and checks ev
 Testbench
 ---------
 
-The testbench top (``tb_top``) holds the clock, the block and a port bundle. Its classes live in two packages.
+The testbench top (``tb_top``) holds the clock, the block, a port bundle and a bundle of the block's internal candidate records. Its classes live in three packages.
 
 .. list-table::
    :header-rows: 1
@@ -15,9 +15,11 @@ The testbench top (``tb_top``) holds the clock, the block and a port bundle. Its
    * - Package
      - Contents
    * - ``bhr_model_pkg``
-     - The bank with both copies, select, dirty and owner bits, the coefficient conversion (its RECIP, LN and KLN2 tables are computed from their formulas), commands, the initialization pass, the status queue, the registers with their PRDATA and PSLVERR, and the windowed max-log-MAP detector. The detector functions (``step_gammas``, ``forward_step``, ``backward_step``, ``app_of``, ``detect``) are public, so that the unit testbenches of the BMU and the lane can call them.
+     - The bank with both copies, select, dirty and owner bits, the coefficient conversion (its RECIP, LN and KLN2 tables are computed from their formulas), commands, the initialization pass, the status queue, the registers with their PRDATA and PSLVERR, the windowed max-log-MAP detector and the distance of every bit to the next erasure (``erasure_gaps``). The detector functions (``step_gammas``, ``forward_step``, ``backward_step``, ``app_of``, ``detect``) are public, so that the unit testbenches of the BMU and the lane can call them.
    * - ``bhr_tb_pkg``
      - The sector transaction, an AXI4-Stream source with random gaps, a sink with random and long stalls, the status and APB drivers, the port monitor, the scoreboard, the covergroups and the test classes.
+   * - ``bhr_cand_pkg``
+     - The candidate record checker. The scoreboard hands it every output transfer with its sector and beat, and it compares the record taken in that cycle once the sector's expected values exist.
 
 Drivers change their signals on the falling clock edge. The monitor samples every port one time unit before the rising edge and hands the scoreboard the transfers of each cycle in this order:
 
@@ -41,6 +43,8 @@ Every test checks the following, and prints ``TEST FAILED`` if any of them fails
      - Rule
    * - LLRs, tag and ``tlast``
      - Exactly one output beat for every input beat, in order, equal to the model. The zero bits of ``m_axis_tdata_o`` must be zero.
+   * - Candidate records
+     - ``cand_valid`` inside ``bhr_ddnp`` is high in every cycle with an output transfer and in no other cycle, and ``cand`` then equals the model in every field of *Design notes*, section Merge: the tag, training flag, first and last beat, and for each bit the LLR, hard decision, APP magnitude, sample, erasure after clip erasure, known bit and distance to the next erased bit. The number of records checked is printed at the end of the test.
    * - Output stream
      - The payload is held and valid stays high while ``m_axis_tready_i`` is low. No output bit is unknown.
    * - Reset
@@ -65,7 +69,7 @@ Running the tests
 
 Each entry passes ``+TEST`` (the test class) and ``+SEED`` (the seed of every random choice). You can also pass ``+SECTORS`` and ``+STALLS`` to change the size of the tests that take them, and ``+MAX_CYCLES`` to change the watchdog. To repeat a failure, run the same test and seed.
 
-A test prints each phase and, every ten sectors, the sectors, beats and mismatches so far. A mismatch is printed with the test, the seed, the cycle, the sector, the beat and the bits, and the expected and seen values. The first 20 are printed and the rest are counted. The last lines give a summary, the cover counts and the verdict.
+A test prints each phase and, every ten sectors, the sectors, beats and mismatches so far. A mismatch is printed with the test, the seed, the cycle, the sector, the beat and the bits, and the expected and seen values. The first 20 are printed and the rest are counted. The last lines give a summary, the cover counts, the candidate records checked and the verdict.
 
 Tests
 -----
@@ -119,7 +123,7 @@ Tests
      - finding 9
      - a-priori extremes
    * - ``erasure_bursts``
-     - Bursts across a window boundary, at the sector start and end, single erasures at window edges, a wholly erased sector, and clipped samples with ``CLIP_ERASE`` off and on.
+     - Bursts across a window boundary, at the sector start and end, single erasures at window edges, a wholly erased sector, erasures exactly 63 and 64 bits after a bit, and clipped samples with ``CLIP_ERASE`` off and on.
      - bursts at window and sector edges
      - erasure positions, clipped bits
    * - ``apb_during_sector``
@@ -166,6 +170,22 @@ Tests
      - Everything at once on two seeds: random sectors, stalls, statuses and APB traffic.
      - 
      - all
+   * - ``error_clear_meeting``
+     - An ``ERROR`` clear completing from five cycles before to eight cycles after the beat that changes the tag or the training flag. A clear up to the beat's cycle must leave the bit set, and a clear more than three cycles after it must clear the bit. Clears in between are not judged. The model sets the bit at the beat, so the test sets it again when the clear falls in the beat's cycle.
+     - set and clear in one cycle
+     - 
+   * - ``overlength_long``
+     - A sector 300 beats past 40,960 bits with a tag change before the limit and a training change after it, then a sector two beats past the limit. ``OVERLENGTH`` is set and ``FRAMING_COUNT`` counts each sector once for its length.
+     - beats past the limit
+     - sector lengths
+   * - ``stall_phases``
+     - Output stalls of 1, 6, 40, 300, 1,500 and 4,500 cycles, each from the first, the 14th and the last beat of a window.
+     - every stall length at every phase
+     - stall lengths and phases
+   * - ``bank_conversion_rails``
+     - Every field of every entry on either side of a saturation point of the conversion, or at an end of its range, then sectors detected with that bank. The test also requires that the model gives other LLRs for at least one of these sectors when the means and taps wrap instead of saturating.
+     - saturating conversion
+     - 
 
 Measurements
 ~~~~~~~~~~~~
@@ -211,6 +231,180 @@ The covergroups are in ``bhr_coverage``. ``make coverage`` reads them from the V
      - A first beat accepted in the cycle a register write, a command or a bank write completes
    * - Buffers ahead
      - Windows accepted but not yet sent (input beats less output beats) when a long output stall has held the input for 64 cycles, which is how the lanes' full buffers show at the ports
+
+Coverage
+--------
+
+``make coverage`` runs every test of ``dv/tests.mk`` and ``dv/unit.mk`` under Verilator with ``--coverage-line`` and ``--coverage-user``, merges the data of all runs and writes the figures of every design file to ``build/coverage/summary.txt``, with annotated sources in ``build/coverage/annotated``. The target fails when a test fails or when a file with coverage points is below 90% of its lines or of its branches (``COVERAGE_LIMIT``). It takes about five minutes on two jobs.
+
+Verilator puts a counter on every statement block and on every arm of a decision. It types some arms as branch points (a plain ``if``/``else``, ``?:``) and others as line points (``case`` items, the arms of an ``if``/``else if`` chain). verilator_coverage prints one figure over all files and point types, and its info file turns every point of a line with several points into a branch, blocks included. The summary is therefore counted from the merged data:
+
+* A branch is one arm of an ``if``, ``else if``, ``else``, ``case`` or ``?:``, whatever type Verilator gives it. The implicit ``else`` of an ``if`` without one is a branch.
+* A line is a source line inside a block or an arm, and it is covered when a point that holds it was hit.
+* The points of a module are merged over its instances and parameter sets, and the unit testbenches add to the same points.
+
+Continuous assignments carry points only for ``?:``, functions in packages (``csr_decode`` and ``reg_access`` of ``bhr_csr_pkg``) carry none, and a generate branch that is not built carries none. ``bhr_ddnp``, ``bhr_ram_1r1w`` (whose every instance is a macro) and the packages therefore have no figures. Concurrent assertions carry no points. The cover properties of the RTL are counted apart from the lines and branches.
+
+Verilator 5.052 places the counter of a block after its last statement, so an arm that ends in ``return`` reads 0 however often it runs. A two-function test module shows it: an ``if`` arm that returns reads 0 after six passes, while the same arm written with a result variable reads 6. These arms are excluded, and the exclusion file names a test that fails when each of them returns another value.
+
+.. list-table:: Coverage per design file, before and after
+   :header-rows: 1
+   :widths: 30 17 17 18 18
+
+   * - File
+     - Lines before
+     - Branches before
+     - Lines after
+     - Branches after
+   * - ``bhr_ingress_intake``
+     - 140/140
+     - 47/48
+     - 139/139
+     - 47/47
+   * - ``bhr_ingress_sched``
+     - 153/153
+     - 43/43
+     - 150/150
+     - 40/40
+   * - ``bhr_ingress_reader``
+     - 37/37
+     - 17/17
+     - 36/36
+     - 16/16
+   * - ``bhr_ingress_stream``
+     - 164/164
+     - 59/59
+     - 161/161
+     - 56/56
+   * - ``bhr_ingress``
+     - 41/43
+     - 12/13
+     - no points
+     - no points
+   * - ``bhr_bmu_pattern``
+     - 78/78
+     - 20/20
+     - 65/65
+     - 11/11
+   * - ``bhr_bmu``
+     - 45/45
+     - 18/18
+     - 33/33
+     - 8/8
+   * - ``bhr_lane_acs``
+     - 70/74
+     - 24/26
+     - 49/49
+     - 12/12
+   * - ``bhr_lane_llr``
+     - 109/115
+     - 21/24 (87.5%)
+     - 107/107
+     - 16/16
+   * - ``bhr_lane``
+     - 105/105
+     - 44/44
+     - 81/81
+     - 29/29
+   * - ``bhr_merge_fifo``
+     - 23/23
+     - 13/13
+     - 22/22
+     - 12/12
+   * - ``bhr_merge``
+     - 111/111
+     - 38/38
+     - 108/108
+     - 35/35
+   * - ``bhr_coef_conv``
+     - 81/95 (85.3%)
+     - 17/24 (70.8%)
+     - 73/73
+     - 7/7
+   * - ``bhr_coef_init``
+     - 54/55
+     - 12/13
+     - 53/53
+     - 11/11
+   * - ``bhr_coef_access``
+     - 69/81 (85.2%)
+     - 42/57 (73.7%)
+     - 64/64
+     - 39/39
+   * - ``bhr_coef_status``
+     - 17/17
+     - 10/10
+     - 17/17
+     - 10/10
+   * - ``bhr_coef``
+     - 73/84 (86.9%)
+     - 19/22 (86.4%)
+     - 68/68
+     - 13/13
+   * - ``bhr_csr_counter``
+     - 12/12
+     - 6/7 (85.7%)
+     - 10/10
+     - 4/4
+   * - ``bhr_csr``
+     - 116/118
+     - 48/51
+     - 114/114
+     - 47/47
+   * - ``bhr_rst_sync``
+     - 5/5
+     - 2/2
+     - 5/5
+     - 2/2
+   * - Total
+     - 1,503/1,555 (96.7%)
+     - 512/549 (93.3%)
+     - 1,355/1,355 (100%)
+     - 415/415 (100%)
+
+"Before" is the suite without the last four tests of the table above and with only the testbenches excluded. "After" is the present suite and exclusion file. Of the 52 lines and 37 branches missed before, the new tests reach one branch, a beat after the over-length beat (``bhr_ingress_intake``, ``overlength_long``). The rest are excluded. ``error_clear_meeting`` reaches the cover property ``ErrorSetAndClear_C``, which no test hit before.
+
+Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reason written above it, and the summary prints each range with the first source line it hides, so that a range left behind by an RTL change shows. Excluding a line takes out every point on it, so a few covered arms leave the figures with the missed arm beside them.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Group
+     - Where
+     - Reason
+   * - Simulation-only checkers
+     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge``
+     - reference models and assertion signals, not built into the netlist
+   * - Elaboration checks
+     - every ``BHR_ASSERT_INIT``
+     - an initial block that stops the run on a bad parameter
+   * - Adaptation tied off
+     - the sector update arms of ``bhr_coef``
+     - ``update_valid`` is 0 until the RLS unit exists
+   * - Waits only adaptation causes
+     - the ``read_o`` and ``write_ready_i`` ifs of ``bhr_coef_access``
+     - the bank's ports are always ready to an access without sector updates
+   * - Requests never forwarded
+     - the error arm and the ``field_replace`` default of ``bhr_coef_access``
+     - ``bhr_csr`` answers unmapped fields and active window writes itself
+   * - Unused state codes
+     - defaults of ``bhr_coef_access``, ``bhr_coef_init`` and ``bhr_csr``
+     - no transition reaches them
+   * - Transfer leaving early
+     - ``BANK_COMPLETE`` of ``bhr_csr``
+     - needs ``penable_i`` to fall without ``pready_o``, which APB4 forbids
+   * - Counter saturation
+     - ``bhr_csr_counter``
+     - 2^32 - 1 events
+   * - Clamps out of reach
+     - ``rs``, the upper ``lterm`` clamp and the lower tap clamp of ``bhr_coef_conv``
+     - the 24-bit fields cannot reach them
+   * - Arms that end in ``return``
+     - ``field_image``, the mean and upper tap saturation, the ``BACKWARD`` arms of ``bhr_lane_acs``, ``min4`` of ``bhr_lane_llr``
+     - never counted by Verilator. They are shown to run by the bank read-back that ends every test, by ``bank_conversion_rails`` and by ``lane_random``
+
+All ten cover properties of the RTL are hit. Every bin of the top-level covergroups is hit, the stall length and phase cross only since ``stall_phases``. Of the unit covergroups, ``slot_cg`` misses seven job sets of ``jobs_cp`` and their 21 bins of ``jobs_spacing_cross``, which the slot table of *Design notes* cannot produce: BA without F (a BA job means window n-2 holds data of the same sector), and FA without BA next to F or B (window n-1 is then a sector's first, so n-2 and n-4 are empty positions). These auto bins should be made ignore bins.
 
 Interpretations
 ---------------

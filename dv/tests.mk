@@ -23,4 +23,8 @@ TESTS := \
   framing_errors:tb_top:+TEST=framing_errors,+SEED=20 \
   throughput:tb_top:+TEST=throughput,+SEED=21,+SECTORS=3 \
   random_a:tb_top:+TEST=random,+SEED=22,+SECTORS=200 \
-  random_b:tb_top:+TEST=random,+SEED=23,+SECTORS=200
+  random_b:tb_top:+TEST=random,+SEED=23,+SECTORS=200 \
+  error_clear_meeting:tb_top:+TEST=error_clear_meeting,+SEED=24 \
+  overlength_long:tb_top:+TEST=overlength_long,+SEED=25 \
+  stall_phases:tb_top:+TEST=stall_phases,+SEED=26 \
+  bank_conversion_rails:tb_top:+TEST=bank_conversion_rails,+SEED=27

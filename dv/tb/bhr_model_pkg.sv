@@ -13,6 +13,7 @@ package bhr_model_pkg;
   localparam int ERROR_MAX = 8191;
   localparam int LLR_MAX = 31;
   localparam int APPMAG_MAX = 63;
+  localparam int ERASURE_GAP_MAX = 64;
 
   // Field indices of a bank entry
   localparam int FIELD_T1 = 0;
@@ -309,6 +310,20 @@ package bhr_model_pkg;
         bit clipped = (y[k] == -128) || (y[k] == 127);
         erased.push_back(erase[k] || (snap.clip_erase && clipped));
       end
+    endfunction
+
+    // Distance from every bit to the next erased bit of its sector, saturated
+    static function void erasure_gaps(bit erased[$], output int gaps[$]);
+      int count = erased.size();
+      int distance[] = new[count];
+      int next_erased = -1;
+      for (int k = count - 1; k >= 0; k--) begin
+        if (next_erased < 0 || next_erased - k > ERASURE_GAP_MAX) distance[k] = ERASURE_GAP_MAX;
+        else distance[k] = next_erased - k;
+        if (erased[k]) next_erased = k;
+      end
+      gaps = {};
+      for (int k = 0; k < count; k++) gaps.push_back(distance[k]);
     endfunction
 
     // Detect one sector from its snapshot

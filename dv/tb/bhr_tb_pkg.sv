@@ -663,6 +663,12 @@ package bhr_tb_pkg;
     endfunction
   endclass
 
+  // Further checks of every output beat, attached by the testbench top
+  virtual class bhr_beat_check;
+    pure virtual function void output_beat(bhr_sector_record record, int beat);
+    pure virtual function void report();
+  endclass
+
   // Scoreboard and port-event model
   class bhr_scoreboard;
     bhr_env env;
@@ -682,6 +688,7 @@ package bhr_tb_pkg;
     bit measure_latency;
     string test_name;
     int unsigned seed;
+    bhr_beat_check beat_checks[$];
 
     // Lagged registers and the initialization window
     bhr_lagged_value framing_count;
@@ -860,6 +867,7 @@ package bhr_tb_pkg;
       record.out_last.push_back(last);
       record.out_cycle.push_back(cycle);
       record.beats_out++;
+      foreach (beat_checks[index]) beat_checks[index].output_beat(record, record.beats_out - 1);
       if (record.expected != null) compare_pending(record);
     endfunction
 
@@ -1837,6 +1845,7 @@ package bhr_tb_pkg;
           env.scoreboard.sectors_done, env.scoreboard.beats_in, env.scoreboard.beats_out,
           env.scoreboard.statuses, env.cycle);
       env.coverage.report();
+      foreach (env.scoreboard.beat_checks[index]) env.scoreboard.beat_checks[index].report();
       if (env.scoreboard.errors == 0 && measurement_failures == 0) begin
         $display("TEST PASSED");
       end else begin
@@ -2358,6 +2367,14 @@ package bhr_tb_pkg;
         send(sector);
       end
 
+      // Erasures exactly 63 and 64 bits after a bit, inside a window and across window edges
+      begin
+        bhr_sector sector = env.fixed_sector(4 * WIN_BEATS);
+        sector.tuser[63][1]  = 1'b1;
+        sector.tuser[100][0] = 1'b1;
+        send(sector);
+      end
+
       // Clipped samples with clip erasure off and on
       for (int round = 0; round < 4; round++) begin
         bhr_sector sector;
@@ -2804,6 +2821,253 @@ package bhr_tb_pkg;
     endtask
   endclass
 
+  // ERROR clears completing in the cycles around the beat that sets the bit
+  class bhr_test_error_clear_meeting extends bhr_test;
+    localparam int ChangeBeat = 40;
+    localparam int Lead = 6;
+    localparam int LatestSet = 3;
+
+    virtual task body();
+      int stays_set = 0;
+      int same_cycle = 0;
+      int cleared = 0;
+      int undecided = 0;
+      bit offsets[int];
+      wait_init_done();
+      for (int round = 0; round < 28; round++) begin
+        int error_bit = round % 2;
+        int delay = round / 2;
+        int base = env.scoreboard.beats_in;
+        bhr_sector sector = env.fixed_sector(2 * WIN_BEATS);
+        bhr_sector_record record;
+        bhr_apb_item clear;
+        longint offset;
+
+        // Change the tag or the training flag of one beat
+        if (error_bit == ERROR_TAG_CHANGE) begin
+          sector.tuser[ChangeBeat][8:5] = sector.tuser[ChangeBeat][8:5] + 1;
+        end else begin
+          sector.tuser[ChangeBeat][4] = !sector.tuser[ChangeBeat][4];
+        end
+        send(sector);
+
+        // Post the clear a few cycles ahead of that beat, later in every round
+        while (env.scoreboard.beats_in < base + ChangeBeat - Lead) @(negedge vif.clk_i);
+        record = env.scoreboard.open_record;
+        env.wait_cycles(delay);
+        clear = env.apb.post(1, 16'(REG_ERROR), 32'(1) << error_bit);
+        while (!clear.done || record.beats_in() <= ChangeBeat) @(negedge vif.clk_i);
+        offset = clear.complete_cycle - record.accept_cycle[ChangeBeat];
+        offsets[int'(offset)] = 1;
+        wait_source_idle();
+        wait_outputs();
+        env.wait_cycles(QUIET_LAG + 8);
+
+        // Judge the clear against the latest cycle the bit may be set in
+        // The bit is set no earlier than the beat's cycle, and a set in the cycle of its clear
+        // stays, so a clear up to that cycle leaves it set. The model takes the beat before the
+        // clear within one cycle, so the bit is set again in the model there.
+        if (offset <= 0) begin
+          if (offset == 0) begin
+            env.scoreboard.model.error_bits[error_bit] = 1'b1;
+            same_cycle++;
+          end
+          stays_set++;
+          $display("[%0d] clear %0d cycles ahead of the beat: bit %0d must stay set", env.cycle,
+                   -offset, error_bit);
+          read_only(REG_ERROR);
+          reg_write(REG_ERROR, 32'h7, 4'hE);
+          read_only(REG_ERROR);
+        end else if (offset > LatestSet) begin
+          cleared++;
+          $display("[%0d] clear %0d cycles after the beat: bit %0d must be clear", env.cycle,
+                   offset, error_bit);
+          read_only(REG_ERROR);
+        end else begin
+          undecided++;
+          $display("[%0d] clear %0d cycles after the beat: bit %0d may be either", env.cycle,
+                   offset, error_bit);
+        end
+        reg_write(REG_ERROR, 32'h7);
+        read_only(REG_ERROR);
+        read_only(REG_FRAMING_COUNT);
+      end
+      $display("clears: %0d up to the beat (%0d in its cycle), %0d after the set, %0d open",
+               stays_set, same_cycle, cleared, undecided);
+      require(stays_set > same_cycle && cleared > 0, "clears before and after the set");
+      for (int offset = 0; offset <= LatestSet + 1; offset++) begin
+        require(offsets.exists(offset), $sformatf("a clear %0d cycles after the beat", offset));
+      end
+    endtask
+  endclass
+
+  // Over-length sectors well past the limit, and one just past it right behind
+  class bhr_test_overlength_long extends bhr_test;
+    virtual function void configure();
+      max_cycles = 150000;
+    endfunction
+
+    virtual task body();
+      bhr_sector sector;
+      longint unsigned framing_before;
+      wait_init_done();
+      program_realistic_bank(1);
+      framing_before = env.scoreboard.model.framing_count;
+
+      $display("[%0d] %0d beats, a tag change before the limit and a training change after it",
+               env.cycle, MAX_SECTOR_BEATS + 300);
+      sector = env.fixed_sector(MAX_SECTOR_BEATS + 300, ERASE_WINDOW_EDGE, APRI_RANDOM);
+      sector.tuser[100][8:5] = sector.tuser[100][8:5] + 1;
+      sector.tuser[MAX_SECTOR_BEATS+150][4] = !sector.tuser[MAX_SECTOR_BEATS+150][4];
+      send(sector);
+      send(env.fixed_sector(MAX_SECTOR_BEATS + 2));
+      send(env.fixed_sector(WIN_BEATS + 3));
+      wait_source_idle();
+      env.wait_cycles(QUIET_LAG + 8);
+      $display("[%0d] all beats in, ERROR and FRAMING_COUNT read back", env.cycle);
+      read_only(REG_ERROR);
+      read_only(REG_FRAMING_COUNT);
+      wait_outputs();
+      require(env.scoreboard.model.framing_count - framing_before == 4,
+              "two over-length sectors and two changes counted by the model");
+      reg_write(REG_ERROR, 32'h4);
+      read_only(REG_ERROR);
+      reg_write(REG_ERROR, 32'h3);
+      read_only(REG_ERROR);
+    endtask
+  endclass
+
+  // Output stalls of every length class from the first, a middle and the last beat of a window
+  class bhr_test_stall_phases extends bhr_test;
+    virtual function void configure();
+      max_cycles = 200000;
+    endfunction
+
+    virtual task body();
+      int lengths[] = '{1, 6, 40, 300, 1500, 4500};
+      int phases[] = '{0, 13, WIN_BEATS - 1};
+      int reached = 0;
+      wait_init_done();
+      program_realistic_bank(1);
+      foreach (lengths[length_index]) begin
+        foreach (phases[phase_index]) begin
+          int target = env.scoreboard.beats_out + 4 * WIN_BEATS + phases[phase_index];
+          int phase = target % WIN_BEATS;
+          env.sink.stall_after_beats = target;
+          env.sink.stall_cycles = lengths[length_index];
+          send(env.fixed_sector(12 * WIN_BEATS, ERASE_WINDOW_EDGE, APRI_RANDOM));
+          wait_source_idle();
+          wait_outputs();
+          $display("[%0d] stall of %0d cycles planned at window beat %0d, seen %0d cycles at %0d",
+                   env.cycle, lengths[length_index], phase, env.coverage.stall_length,
+                   env.coverage.stall_phase);
+          if (env.coverage.stall_length == lengths[length_index] &&
+              env.coverage.stall_phase == phase) begin
+            reached++;
+          end
+        end
+      end
+      require(reached == lengths.size() * phases.size(), "every planned stall length and phase");
+    endtask
+  endclass
+
+  // Bank fields at the rails of the conversion, and sectors detected with them
+  class bhr_test_bank_conversion_rails extends bhr_test;
+    // Detector coefficients of a conversion that wraps where it should saturate
+    function bhr_snapshot wrapped(bhr_snapshot snap);
+      bhr_snapshot   other = snap.copy();
+      bhr_bank_model model = env.scoreboard.model;
+      for (int pattern = 0; pattern < NPAT; pattern++) begin
+        int copy = model.active_copy(pattern);
+        int rounded[5];
+        for (int field = FIELD_T1; field <= FIELD_M2; field++) begin
+          longint value = sign_extend(model.fields[copy][pattern][field], 24);
+          rounded[field] = int'((value + 2048) >>> 12);
+        end
+        other.coef[pattern].t1 = int'(sign_extend(rounded[FIELD_T1] & 'hFFF, 12));
+        other.coef[pattern].t2 = int'(sign_extend(rounded[FIELD_T2] & 'hFFF, 12));
+        other.coef[pattern].m0 = int'(sign_extend(rounded[FIELD_M0] & 'h7FF, 11));
+        other.coef[pattern].m1 = int'(sign_extend(rounded[FIELD_M1] & 'h7FF, 11));
+        other.coef[pattern].m2 = int'(sign_extend(rounded[FIELD_M2] & 'h7FF, 11));
+      end
+      return other;
+    endfunction
+
+    virtual task body();
+      // Values on both sides of each saturation point, and the ends of each field
+      int mean_rails[6] = '{'h7F_FFFF, 'h3F_F800, 'h3F_F7FF, 'hBF_F800, 'hBF_F7FF, 'h80_0000};
+      int tap_rails[5] = '{'h7F_FFFF, 'h7F_F800, 'h7F_F7FF, 'h80_0000, 'h00_0000};
+      int large_vars[4] = '{'hFF_FFFF, 'hC0_0000, 'h80_0000, 'h7F_FFFF};
+      int small_vars[4] = '{'h00_0100, 'h00_00FF, 'h00_0001, 'h00_0000};
+      int saturated[4] = '{0, 0, 0, 0};
+      int sensitive = 0;
+      wait_init_done();
+      for (int round = 0; round < 3; round++) begin
+        bhr_snapshot snap;
+        bhr_snapshot wrapped_snap;
+
+        // Write every field of every entry from the rail lists, then commit
+        $display("[%0d] round %0d: bank at the conversion rails", env.cycle, round);
+        for (int pattern = 0; pattern < NPAT; pattern++) begin
+          for (int field = FIELD_T1; field <= FIELD_VAR; field++) begin
+            int value;
+            case (field)
+              FIELD_T1, FIELD_T2: value = tap_rails[env.prng.range(0, 4)];
+              FIELD_VAR: begin
+                if (env.prng.chance(70)) value = large_vars[env.prng.range(0, 3)];
+                else value = small_vars[env.prng.range(0, 3)];
+              end
+              default: value = mean_rails[env.prng.range(0, 5)];
+            endcase
+            reg_write(shadow_addr(pattern, field), 32'(value));
+          end
+        end
+        reg_write(REG_CMD, 32'h2);
+        set_controls(0, env.prng.range(16, 1024), env.prng.range(16, 255));
+        read_bank();
+
+        // Count the saturating coefficients of the active copy
+        snap = env.scoreboard.model.snapshot();
+        for (int pattern = 0; pattern < NPAT; pattern++) begin
+          if (snap.coef[pattern].m0 == 1023 || snap.coef[pattern].m1 == 1023) saturated[0]++;
+          if (snap.coef[pattern].m0 == -1024 || snap.coef[pattern].m2 == -1024) saturated[1]++;
+          if (snap.coef[pattern].t1 == 2047 || snap.coef[pattern].t2 == 2047) saturated[2]++;
+          if (snap.coef[pattern].rs == 27 || snap.coef[pattern].lterm == 0) saturated[3]++;
+        end
+        wrapped_snap = wrapped(snap);
+
+        // Sectors whose LLRs would differ if the conversion wrapped
+        for (int count = 0; count < 4; count++) begin
+          int beats = WIN_BEATS * env.prng.range(2, 6) + env.prng.range(0, 5);
+          noise_kind_e noise = (count % 2 == 0) ? NOISE_HIGH : NOISE_UNIFORM;
+          bhr_sector sector = env.fixed_sector(beats, ERASE_NONE, APRI_RANDOM, GAP_NONE, noise);
+          int y[$];
+          int apri[$];
+          bit erase[$];
+          bhr_detect_result right;
+          bhr_detect_result wrong;
+          for (int k = 0; k < sector.bits(); k++) begin
+            y.push_back(sector.sample_of(k));
+            apri.push_back(sector.apri_of(k));
+            erase.push_back(sector.erase_of(k));
+          end
+          right = bhr_detector::detect(snap, y, apri, erase);
+          wrong = bhr_detector::detect(wrapped_snap, y, apri, erase);
+          if (right.llr != wrong.llr) sensitive++;
+          send(sector);
+        end
+        wait_source_idle();
+        wait_outputs();
+      end
+      $display("saturating entries: mean high %0d, mean low %0d, tap high %0d, variance ends %0d",
+               saturated[0], saturated[1], saturated[2], saturated[3]);
+      $display("%0d of 12 sectors would give other LLRs with a wrapping conversion", sensitive);
+      require(saturated[0] > 0 && saturated[1] > 0 && saturated[2] > 0 && saturated[3] > 0,
+              "means and taps at both rails, variance at both ends");
+      require(sensitive > 0, "a sector that tells saturation from wrap-around");
+    endtask
+  endclass
+
   // Test names
   class bhr_test_factory;
     static function bhr_test create(string name);
@@ -2894,6 +3158,22 @@ package bhr_tb_pkg;
         end
         "random": begin
           bhr_test_random test = new();
+          return test;
+        end
+        "error_clear_meeting": begin
+          bhr_test_error_clear_meeting test = new();
+          return test;
+        end
+        "overlength_long": begin
+          bhr_test_overlength_long test = new();
+          return test;
+        end
+        "stall_phases": begin
+          bhr_test_stall_phases test = new();
+          return test;
+        end
+        "bank_conversion_rails": begin
+          bhr_test_bank_conversion_rails test = new();
           return test;
         end
         default: return null;

@@ -46,6 +46,11 @@ module tb_top;
       .pslverr_o      (tb_if.pslverr)
   );
 
+  // Candidate records from inside the block, for their checker
+  bhr_cand_if cand_if (.clk_i(clk));
+  assign cand_if.valid = u_dut.cand_valid;
+  assign cand_if.cand  = u_dut.cand;
+
   // Output stream rules
   logic [bhr_pkg::M_TDATA_W+bhr_pkg::M_TUSER_W:0] out_payload;
   assign out_payload = {tb_if.m_axis_tdata, tb_if.m_axis_tuser, tb_if.m_axis_tlast};
@@ -83,6 +88,7 @@ module tb_top;
   // Pick the test and run it
   initial begin
     bhr_test test;
+    bhr_cand_pkg::bhr_cand_checker cand_checker;
     string name;
     int unsigned seed;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
@@ -94,6 +100,10 @@ module tb_top;
       $finish;
     end
     test.setup(tb_if, name, seed);
+    cand_checker = new(cand_if);
+    fork
+      cand_checker.run(test);
+    join_none
     test.run();
     $finish;
   end
