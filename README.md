@@ -37,7 +37,7 @@ bihamr-DDNP is a soft-output, data-dependent noise-predictive detector for a har
 
 ## Running
 
-The test command is `make test`. It builds the testbenches and runs every top-level and unit test on fixed seeds from a random initial state, and closes with a line `N passed, M failed`. `.ci/run` runs `make lint`, `make elab`, `make test`, `make accuracy` and `make mutants`.
+The test command is `make test`. It builds the testbenches and runs every top-level and unit test on fixed seeds from a random initial state, and closes with a line `N passed, M failed`. `.ci/run` runs `make lint`, `make elab`, `make test`, `make accuracy`, `make coverage` and `make mutants`.
 
 | Target | What it does |
 | --- | --- |
@@ -49,7 +49,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make study` | The fixed-point study (not in CI) |
 | `make synth` | Synthesis of the whole design on ASAP7 at the slow corner (not in CI) |
 | `make formal` | Formal proofs (not in CI) |
-| `make coverage` | The tests under Verilator with line and branch coverage (not in CI) |
+| `make coverage` | The tests under Verilator, with line and branch coverage per design file |
 
 ## Measured results
 
@@ -65,6 +65,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | RTL against the bit-exact NumPy model | equal | 0 differences in 573,440 bits | `make accuracy` |
 | 512-bit erasure burst: largest \|LLR\| inside | at most 1 | 0 (four bursts) | `make accuracy` |
 | 512-bit erasure burst: errors added beyond 16 bits | at most 2 | 0 | `make accuracy` |
+| Line and branch coverage of every design file | at least 90% | 100% of 1,355 lines and 415 branches, with 44 reasoned exclusions | `make coverage` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Setup slack at 600 MHz, ASAP7 slow corner | at least 0 | -219 ps (timing report), -73 ps (synthesizer's layout estimate) | `make synth` |
 | Size | | 640,680 cells, 107,423 registers, 16 register-file macros | `make synth` |
@@ -82,7 +83,7 @@ Each line is a missed target, a feature not yet built, or a weakness found durin
 - Throughput meets its limit with no cycle to spare. The buffer credit loop between the merge and the ingress has one cycle of slack, so any cycle added to the lane's path to the merge costs throughput.
 - The hard-decision accuracy has little margin: 9.0 x 10^-5 on the ten sectors of `make accuracy` against a limit of 10^-4. The ports carry no APP, so the measurement takes hard decisions from the LLR signs.
 - The design is larger than the plan's estimate of 400,000 to 550,000 cells, mostly in the 256 BMU pattern units.
-- Coverage and the formal proofs do not run in CI yet, and line and branch coverage has not been measured over the whole suite.
+- Coverage is counted by Verilator, which does not count an arm that ends in `return`; those arms are excluded and were shown to run by planted changes. The exclusions are by line number and must be rechecked after every RTL edit.
 - Two mutants are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
 - A mutation probe of the BMU and lane unit testbenches outside the table left 23 of 150 mutants alive, clustered on a few lines of `bhr_bmu`, `bhr_lane` and `bhr_lane_llr`. They have not been triaged.
 - A full status queue cannot be forced from the ports, because the specification bounds only how long a status takes to apply, so `status_ready_o` low on a full queue is untested at the top level.
