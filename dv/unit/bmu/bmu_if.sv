@@ -12,5 +12,7 @@ interface bmu_if (
   bhr_snap_t snap[2];
   logic [NPAT-1:0][GAMMA_W-1:0] gamma;
   logic signed [GAMMA_W:0] apri;
+  logic [NPAT-1:0][GAMMA_W-1:0] reduced_gamma;
+  logic signed [GAMMA_W:0] reduced_apri;
 
 endinterface

@@ -33,6 +33,9 @@ package bmu_tb_pkg;
   // Scales of the a-priori corner: zero, full scale and a few between
   localparam int ApriScales[6] = '{0, SaMax, 1, 512, 0, SaMax};
 
+  // Patterns of the second instance, the size that the layout runs
+  localparam int ReducedPatterns = 16;
+
   // Expected outputs of one record
   typedef struct {
     int cycle;
@@ -110,9 +113,11 @@ package bmu_tb_pkg;
       return entry;
     endfunction
 
-    // Describe every output that differs from the prediction
-    static function void compare(bmu_expect_t entry, logic [NPAT-1:0][GAMMA_W-1:0] gamma,
-                                 logic signed [GAMMA_W:0] apri, ref string differences[$]);
+    // Describe every output of one instance that differs from the prediction
+    // Patterns that the instance does not build must read 0.
+    static function void compare(bmu_expect_t entry, string label, int patterns,
+                                 logic [NPAT-1:0][GAMMA_W-1:0] gamma, logic signed [GAMMA_W:0] apri,
+                                 ref string differences[$]);
       string where = $sformatf(
           "cycle %0d: %s parity=%0d sa=%0d",
           entry.cycle,
@@ -123,19 +128,21 @@ package bmu_tb_pkg;
           entry.sa
       );
       for (int pattern = 0; pattern < NPAT; pattern++) begin
-        if (gamma[pattern] !== GAMMA_W'(entry.gamma[pattern])) begin
+        int expected = (pattern < patterns) ? entry.gamma[pattern] : 0;
+        if (gamma[pattern] !== GAMMA_W'(expected)) begin
           differences.push_back($sformatf(
-                                "%s: gamma[%0d] expected %0d, seen %0d",
+                                "%s: %s gamma[%0d] expected %0d, seen %0d",
                                 where,
+                                label,
                                 pattern,
-                                entry.gamma[pattern],
+                                expected,
                                 gamma[pattern]
                                 ));
         end
       end
       if (apri !== (GAMMA_W + 1)'(entry.apri)) begin
-        differences.push_back($sformatf("%s: apri expected %0d, seen %0d", where, entry.apri, apri
-                              ));
+        differences.push_back(
+            $sformatf("%s: %s apri expected %0d, seen %0d", where, label, entry.apri, apri));
       end
     endfunction
   endclass
@@ -174,6 +181,7 @@ package bmu_tb_pkg;
   // Driver, checker and stimulus of one test
   class bmu_test;
     localparam int ReportLimit = 20;
+    localparam int StopLimit = 1000;
     localparam int ProgressInterval = 5000;
     localparam int SnapshotHold = BMU_LAT + 1;
 
@@ -219,6 +227,16 @@ package bmu_tb_pkg;
     function void report(string text);
       errors++;
       if (errors <= ReportLimit) $display("MISMATCH %s seed %0d: %s", name, seed, text);
+      if (errors == StopLimit) stop();
+    endfunction
+
+    // End a run that has gone wrong everywhere
+    // The unit's own assertions fail in every cycle as well, so a full run would write gigabytes of
+    // messages.
+    function void stop();
+      $display("stopped at cycle %0d after %0d mismatches", cycle, errors);
+      $display("TEST FAILED");
+      $finish;
     endfunction
 
     // Hold the inputs at legal values through reset
@@ -236,7 +254,9 @@ package bmu_tb_pkg;
       bit [1:0] context_flags;
       if (pending.size() == 0 || pending[0].cycle + BMU_LAT + 1 != cycle) return;
       entry = pending.pop_front();
-      bmu_predictor::compare(entry, bus.gamma, bus.apri, differences);
+      bmu_predictor::compare(entry, "full", NPAT, bus.gamma, bus.apri, differences);
+      bmu_predictor::compare(entry, "reduced", ReducedPatterns, bus.reduced_gamma, bus.reduced_apri,
+                             differences);
       foreach (differences[index]) report(differences[index]);
       checked++;
 

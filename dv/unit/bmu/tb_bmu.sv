@@ -27,6 +27,19 @@ module tb_bmu;
       .apri_o  (bus.apri)
   );
 
+  // Reduced build on the same inputs
+  bhr_bmu #(
+      .PATTERNS(ReducedPatterns)
+  ) u_bmu_reduced (
+      .clk_i   (clk_i),
+      .rst_ni  (bus.rst_ni),
+      .rec_i   (bus.rec),
+      .parity_i(bus.parity),
+      .snap_i  (bus.snap),
+      .gamma_o (bus.reduced_gamma),
+      .apri_o  (bus.reduced_apri)
+  );
+
   // Generate the clock
   initial begin
     clk_i = 1'b0;

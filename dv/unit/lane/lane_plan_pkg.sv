@@ -28,6 +28,7 @@ package lane_plan_pkg;
     int edge_burst_percent;
     int exact_release_percent;
     int resets;
+    int idle_start_period;
   } profile_t;
 
   function automatic profile_t profile_of(string name);
@@ -45,6 +46,7 @@ package lane_plan_pkg;
     profile.edge_burst_percent = 30;
     profile.exact_release_percent = 50;
     profile.resets = 0;
+    profile.idle_start_period = 0;
     case (name)
       "back_to_back": begin
         profile.sectors = 60;
@@ -55,7 +57,8 @@ package lane_plan_pkg;
       end
       "reset": begin
         profile.sectors = 40;
-        profile.resets  = 3;
+        profile.resets = 3;
+        profile.idle_start_period = 2;
       end
       "corners": begin
         profile.sectors = 500;
@@ -68,6 +71,9 @@ package lane_plan_pkg;
         profile.apri_extreme_percent = 60;
         profile.edge_burst_percent = 80;
         profile.exact_release_percent = 80;
+      end
+      "random": begin
+        profile.idle_start_period = 1;
       end
       default: ;
     endcase

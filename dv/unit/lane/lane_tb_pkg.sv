@@ -25,6 +25,7 @@ package lane_tb_pkg;
     CORNER_PARITY_SWITCH,
     CORNER_RESET_IN_FLIGHT,
     CORNER_METRIC_WRAP,
+    CORNER_IDLE_START,
     CORNER_COUNT
   } lane_corner_e;
 
@@ -89,6 +90,7 @@ package lane_tb_pkg;
     localparam int FirstSlotLatest = 16;
     localparam int ResetCycles = 5;
     localparam int ReportLimit = 20;
+    localparam int StopLimit = 1000;
     localparam int ProgressSlots = 50;
     localparam int DrainLimit = 1000;
     localparam int QuietCycles = 200;
@@ -144,6 +146,14 @@ package lane_tb_pkg;
         $display("MISMATCH %s lane %0d seed %0d cycle %0d: %s", profile_name, lane, seed,
                  cycle - 1, text);
       end
+      if (errors == StopLimit) stop();
+    endfunction
+
+    // End a run that has gone wrong everywhere, so that the log stays small
+    function void stop();
+      $display("stopped at cycle %0d after %0d mismatches", cycle - 1, errors);
+      $display("TEST FAILED");
+      $finish;
     endfunction
 
     function string slot_text(int slot_index);
@@ -201,6 +211,7 @@ package lane_tb_pkg;
       bit short_last = value.b_valid && value.b_win.last && value.b_win.len < WIN_BITS;
       bit parity_switch = 0;
       if (extra == 0) corner_hits[CORNER_BACK_TO_BACK]++;
+      if (slot_index == 0 && entry.start >= SLOT_SPAN) corner_hits[CORNER_IDLE_START]++;
       if (value.fa_valid && value.f_valid && value.ba_valid && value.b_valid) begin
         corner_hits[CORNER_ALL_JOBS]++;
       end
@@ -398,12 +409,21 @@ package lane_tb_pkg;
     endfunction
 
 
+    // Cycle of the first slot of a run: the first cycle after reset, a few cycles later, or after
+    // the lane has idled for longer than a whole slot
+    function int first_start(int run_index);
+      if (profile.idle_start_period > 0 && run_index % profile.idle_start_period == 0) begin
+        return rng.range(SLOT_SPAN, 2 * SLOT_SPAN);
+      end
+      return rng.chance(50) ? 0 : rng.range(1, FirstSlotLatest);
+    endfunction
+
     // Plan the runs and check each windowed prediction against the model's sector detection
     function void build_plans();
       for (int index = 0; index <= profile.resets; index++) begin
         lane_plan next = new(profile, lane, rng);
         int model_differences = 0;
-        next.build(rng.chance(50) ? 0 : rng.range(1, FirstSlotLatest), rng.range(0, 1));
+        next.build(first_start(index), rng.range(0, 1));
         foreach (next.sectors[sector]) begin
           model_differences += next.sectors[sector].cross_check();
 
@@ -511,6 +531,7 @@ package lane_tb_pkg;
       require(CORNER_SNAPSHOT_CHANGE_1);
       require(CORNER_METRIC_WRAP);
       if (profile.resets > 0) require(CORNER_RESET_IN_FLIGHT);
+      if (profile.idle_start_period > 0) require(CORNER_IDLE_START);
       if (profile_name != "back_to_back") begin
         require(CORNER_ONE_WINDOW);
         require(CORNER_APRI_MIN);
