@@ -85,5 +85,5 @@ Each line is a missed target, a feature not yet built, or a weakness found durin
 - The design is larger than the plan's estimate of 400,000 to 550,000 cells, mostly in the 256 BMU pattern units.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`; those arms are excluded and were shown to run by planted changes. The exclusions are by line number and must be rechecked after every RTL edit.
 - Two mutants are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
-- A mutation probe of the BMU and lane unit testbenches outside the table left 23 of 150 mutants alive, clustered on a few lines of `bhr_bmu`, `bhr_lane` and `bhr_lane_llr`. They have not been triaged.
+- A mutation probe of every line of the BMU and lane (outside the table) leaves 38 of 276 building mutants alive. Each was judged equivalent by reasoning (ties, unreachable limits, reset values rewritten before use), not by a proof. *Unit testbenches* lists them.
 - A full status queue cannot be forced from the ports, because the specification bounds only how long a status takes to apply, so `status_ready_o` low on a full queue is untested at the top level.
