@@ -53,7 +53,12 @@ package lane_tb_pkg;
       bit short_last,
       bit parity_switch
   );
-    jobs_cp: coverpoint jobs;
+    // Job sets {FA, F, BA, B} that no schedule makes
+    // Three empty positions separate sectors, so BA comes only with F, FA and F come only with BA,
+    // and FA without F comes without B.
+    jobs_cp: coverpoint jobs {
+      ignore_bins impossible = {2, 3, 9, 10, 11, 12, 13};
+    }
     f_from_acq_cp: coverpoint f_from_acq;
     b_from_acq_cp: coverpoint b_from_acq;
     spacing_cp: coverpoint extra {
