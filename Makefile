@@ -63,7 +63,7 @@ SIM_DIR := $(BUILD)/sim/$(SIM)$(if $(COVERAGE),-coverage)
 TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: help lint lint-verilator lint-slang lint-format format elab test coverage \
+.PHONY: help lint lint-verilator lint-slang lint-format format elab test coverage formal \
   mutants study accuracy synth pnr versions clean FORCE
 
 help:
@@ -73,6 +73,7 @@ help:
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
+	@echo "  formal      the formal proofs of formal/lane_acs.sby"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
@@ -189,6 +190,11 @@ coverage:
 	  || status=1; \
 	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
+
+# Formal proofs
+FORMAL_JOBS ?= $(JOBS)
+formal:
+	@bash formal/run_proofs.sh $(BUILD)/formal $(FORMAL_JOBS) formal/lane_acs.sby
 
 # Mutants
 mutants:
