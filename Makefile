@@ -73,7 +73,7 @@ help:
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
-	@echo "  formal      the formal proofs of formal/lane_acs.sby"
+	@echo "  formal      the proofs of formal/*.sby, then their harnesses in the simulator"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
@@ -191,11 +191,6 @@ coverage:
 	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
-# Formal proofs
-FORMAL_JOBS ?= $(JOBS)
-formal:
-	@bash formal/run_proofs.sh $(BUILD)/formal $(FORMAL_JOBS) formal/lane_acs.sby
-
 # Mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) \
@@ -217,6 +212,58 @@ accuracy: $(RTL_LIST)
 	@$(PYTHON) dv/acc/run_accuracy.py --out $(ACC_DIR) --log $(ACC_SIM_DIR)/sim.log \
 	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ACCURACY_ARGS) -- \
 	  $(call sim_run_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f,@PLUSARGS@)
+
+# Formal proofs
+# Every task of every .sby file in formal/ must pass within the time limit of its file. The proof
+# harnesses then run in the simulator with random stimulus, where the same properties are
+# concurrent assertions.
+SBY ?= sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS ?= 2
+FORMAL_SBY = $(sort $(wildcard formal/*.sby))
+FORMAL_SIM_DIR := $(FORMAL_DIR)/sim/$(SIM)
+FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \
+  formal_merge:tb_merge_check:+cycles=200000
+FORMAL_TEST_NAMES := $(foreach test,$(FORMAL_TESTS),$(call test_name,$(test)))
+
+formal: formal-proofs formal-sim
+
+formal-proofs:
+	@if [ -z "$(FORMAL_SBY)" ]; then echo "No .sby file in formal/"; exit 1; fi
+	@SBY=$(SBY) formal/run_proofs.sh $(FORMAL_DIR)/proofs $(FORMAL_JOBS) $(FORMAL_SBY)
+
+define formal_sim_rule
+$(FORMAL_SIM_DIR)/$(1).result: $(RTL_LIST) FORCE
+	@mkdir -p $(FORMAL_SIM_DIR)/$(2)
+	@echo "Building $(2) ($(SIM))"
+	@if $(call sim_build_$(SIM),$(2),$(FORMAL_SIM_DIR)/$(2),formal/$(2).f) \
+	    > $(FORMAL_SIM_DIR)/$(2)/build.log 2>&1; then \
+	  echo ok > $(FORMAL_SIM_DIR)/$(2)/build.status; \
+	else \
+	  echo "see $(FORMAL_SIM_DIR)/$(2)/build.log" > $(FORMAL_SIM_DIR)/$(2)/build.status; \
+	fi
+	@tools/run_test.sh $(1) $(FORMAL_SIM_DIR)/$(2)/build.status $(FORMAL_SIM_DIR)/$(1).log $$@ \
+	  $(TEST_TIMEOUT) '$(sim_fail_re_$(SIM))' -- \
+	  $(call sim_run_$(SIM),$(2),$(FORMAL_SIM_DIR)/$(2),formal/$(2).f,$(3),$(abspath \
+	  $(FORMAL_SIM_DIR)/$(1).dat))
+endef
+$(foreach test,$(FORMAL_TESTS),$(eval $(call formal_sim_rule,$(call test_name,$(test)),$(call \
+  test_top,$(test)),$(call test_args,$(test)))))
+
+formal-sim:
+	@rm -f $(addprefix $(FORMAL_SIM_DIR)/,$(addsuffix .result,$(FORMAL_TEST_NAMES)))
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) \
+	  $(addprefix $(FORMAL_SIM_DIR)/,$(addsuffix .result,$(FORMAL_TEST_NAMES)))
+	@pass=0; fail=0; \
+	for name in $(FORMAL_TEST_NAMES); do \
+	  result=$$(head -n 1 $(FORMAL_SIM_DIR)/$$name.result 2>/dev/null || echo "no result"); \
+	  case "$$result" in \
+	    passed*) pass=$$((pass + 1)) ;; \
+	    *) fail=$$((fail + 1)); echo "failed: $$name ($$result)" ;; \
+	  esac; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 # Synthesis
 SYNTH_DIR := $(BUILD)/synth

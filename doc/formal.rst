@@ -1,39 +1,218 @@
 Formal proofs
 =============
 
-The recursion engine ``bhr_lane_acs`` is proved at reduced width to keep its state metrics within half the modulo range for any input, which is what makes its modular compares and the LLR former's differences exact. You run the proofs with ``make formal``, which calls SymbiYosys through ``formal/run_proofs.sh`` for every task of ``formal/lane_acs.sby``. The target fails on any task that does not end in PASS, a time-out included.
+Two units carry formal proofs: the recursion engine ``bhr_lane_acs``, whose modular metrics must stay within half their range, and the merge ``bhr_merge``, which must hand every LLR to the output once and in order. Each proof drives the unchanged RTL from a harness in ``formal/`` and runs under SymbiYosys, which reads the sources through Yosys's slang front end. The same harnesses also run in the simulator with random stimulus, where every property is a concurrent assertion.
 
-What is proved
---------------
+Running the proofs
+------------------
 
-The harness ``formal/bhr_lane_acs_check.sv`` drives the real engine, built with ``MetricWidth`` = 6, C = 3 and A = 4, which keep the full design's ratio of caps to the modulo range. Branch costs have the structure of the design: a free channel cost of 0 to C per pattern, zero on flat steps, plus an a-priori term of 0 to A added to the 16 patterns of one value of the newest bit. The engine may start fresh, from equal metrics, or chained from a state of the same form, in any cycle, and may idle in any cycle.
+You run everything with ``make formal``. It runs ``make formal-proofs`` and then ``make formal-sim``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 53 25
+   :widths: 22 78
 
-   * - Task group
+   * - Target or variable
+     - Meaning
+   * - ``formal-proofs``
+     - Runs every task of every ``formal/*.sby`` file through ``formal/run_proofs.sh``, each task in its own work folder under ``build/formal/proofs``. The target fails on any task that ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR), and when SymbiYosys is missing.
+   * - ``formal-sim``
+     - Builds and runs the two harness testbenches in the simulator chosen by ``SIM``, judged like every other test (see *Tools*, section Tests). Logs are in ``build/formal/sim/``.
+   * - ``FORMAL_JOBS``
+     - Tasks run at a time, 2 by default
+   * - ``SBY``
+     - The SymbiYosys command, ``sby`` by default
+   * - ``SEED``
+     - Seed of the simulator runs
+
+Every task stops after 290 seconds and then fails. With two jobs the proofs take 14 to 17 minutes, depending on the load of the machine.
+
+Recursion engine
+----------------
+
+The engine holds its state metrics modulo 2^w and selects a branch by the sign of the modular difference of the two candidates. The select is exact while the candidates differ by less than 2^(w-1), and the LLR former's differences to state 0 are exact while the metrics spread by less than 2^(w-1).
+
+The proofs run the real engine with ``MetricWidth`` = 6, C = 3 and A = 4. These keep the ratios of the design, where C = 2^(w-4) - 1 and A = 2^(w-4) (1023 and 1024 at w = 14). The engine is built with ``CHAINED`` = 1, and with ``chain_i`` held low it is the engine of the acquisition jobs. The harness feeds the engine the costs and starts listed below, in any order and with any gaps.
+
+.. list-table:: Stimulus of the engine proofs
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Range
+   * - Channel cost
+     - 0 to C for each of the 32 patterns, free in every step. A flat step is the case of all zeros.
+   * - A-priori term
+     - 0 to A, added to the 16 patterns of one value of the newest bit (either value), free in every step
+   * - Fresh start
+     - From equal metrics of zero, in any cycle. The first step after reset must be one.
+   * - Chained start
+     - From the engine's own metrics. These stand for the end state of the source engine, which runs in the same direction on costs of the same form.
+   * - Idle
+     - ``run_i`` low in any cycle, with or without a start
+
+The harness keeps a reference recursion two bits wider, which compares the two sums directly. Its differences stay far inside its own range, so it holds the exact metrics modulo 2^(w+2), and the engine's metrics must equal its low w bits.
+
+.. list-table:: Properties of the engine
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Assertion
      - Property
-     - Kind
-   * - ``*_span1`` to ``*_span4_*``
-     - Every pair of states differs by no more than its bound, and so the spread stays within 4(C + A) forward and 4C backward
-     - induction, unbounded
-   * - ``*_compare``
-     - The two candidates of every compare differ by no more than 5C + A, so the modular select picks the true minimum
-     - induction, unbounded
-   * - ``*_engine``
-     - The engine's metrics equal those of a reference recursion two bits wider that compares the sums directly
-     - induction, unbounded
-   * - ``*_relative``
-     - Every metric relative to state 0, as the LLR former forms it, equals the true difference
-     - induction, unbounded
-   * - ``*_cover``
-     - Both bounds are reached
-     - cover, depth 12
+     - Proof tasks
+   * - ``NeighbourBound_A``
+     - Two states one bit apart differ by no more than their pair bound (below)
+     - ``*_compare``
+   * - ``CompareRange_A``
+     - The two candidates of every compare differ by at most 5C + A = 19, below 2^(w-1) = 32, so the modular select picks the true minimum
+     - ``*_compare``
+   * - ``GammaExact_A``, ``EnterExact_A``, ``MetricExact_A``
+     - The step costs, the entering metrics and the metrics equal those of the reference modulo 2^w
+     - ``*_engine``
+   * - ``PairBound_A``, ``Spread_A``
+     - Every pair of states differs by no more than its pair bound, so the spread is at most 4(C + A) = 28 forward and 4C = 12 backward
+     - ``*_span1`` to ``*_span4_3``
+   * - ``RelativeExact_A``
+     - Every metric less the metric of state 0, as the LLR former forms it, equals the exact difference
+     - ``*_relative``
 
-The pair bounds are proved one span at a time (the span-4 pairs in four slices), each task taking the others as given, so that every task finishes in a few minutes. Each group is run for the forward and the backward engine. The full-size constants meet the same bounds, which ``bhr_lane_acs`` checks at elaboration (``SpreadFits_A``), and the lanes assert the spread in simulation on every engine (``MetricSpread_A``).
+The pair bound follows from the paths the two states share. Forward, two states that agree above bit j - 1 share every path older than j steps, and each bit in which they differ adds one a-priori term, so they differ by at most jC plus A for each differing bit. Backward, two states that agree in their low 4 - j bits share every path longer than j steps, together with its a-priori terms, so they differ by at most jC. The a-priori term of the newest bit enters a backward compare, because the two branches into a backward state differ in that bit, but never the backward spread.
+
+Every task is an unbounded proof by k-induction (depth 1, depth 2 for ``*_engine``). Each task proves one group and takes as given only groups that other tasks prove without it: the compare group stands alone, the engine group stands on the compares, the pairs of span j stand on the compares and the span j - 1 pairs, and the relative metrics stand on the engine group and all pairs. The span-3 and span-4 pairs are split into two and four slices by their first state, to keep each task short. Every task runs once forward and once backward, and a cover task of depth 12 in each direction reaches both bounds.
+
+.. list-table:: Engine tasks, each forward and backward, times on a shared 8-core machine
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Task
+     - Kind
+     - Forward (s)
+     - Backward (s)
+   * - ``compare``
+     - induction
+     - 121
+     - 182
+   * - ``engine``
+     - induction
+     - 21
+     - 33
+   * - ``span1``, ``span2``
+     - induction
+     - 2, 23
+     - 2, 51
+   * - ``span3_0``, ``span3_1``
+     - induction
+     - 33, 48
+     - 56, 47
+   * - ``span4_0`` to ``span4_3``
+     - induction
+     - 90 to 106
+     - 103 to 187
+   * - ``relative``
+     - induction
+     - 13
+     - 7
+   * - ``cover``
+     - cover, depth 12
+     - 12
+     - 5
+
+At the full size the same bounds hold with 4(C + A) = 8188 and 5C + A = 6139 against 2^13 = 8192. ``bhr_lane_acs`` checks both at elaboration (``SpreadFits_A``, ``CompareFits_A``), and the simulation harness runs full-size engines that reach both bounds.
+
+Merge
+-----
+
+The merge proof assumes that the lanes keep the contract below, and checks the output stream under any pattern of ``m_ready_i``.
+
+.. list-table:: Lane contract assumed by the merge proof
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Rule
+     - Form in the harness
+   * - Order
+     - Position n belongs to lane n mod 2, and each lane hands one descriptor per position in position order, empty or not
+   * - Slots
+     - Descriptors of one lane are at least ``SlotSpacing`` cycles apart (64, the slot length)
+   * - LLR writes
+     - After a non-empty descriptor, indices 63 down to 0 on consecutive cycles from the next cycle. The next descriptor of the lane comes no earlier than the write of index 0.
+   * - Credit
+     - A non-empty descriptor is handed only while the lane has fewer than two windows that ``buf_release_o`` has not yet freed
+   * - Lead
+     - A lane hands position p only once the other lane has handed every position before p - 5
+   * - Window
+     - ``len`` is even, from 2 to 64, and every other field is free. LLR values are free.
+
+.. list-table:: Properties of the merge
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Property
+   * - ``BeatDue_A``
+     - Every output beat belongs to the next non-empty window in position order, and that window is fully written
+   * - ``BeatExact_A``
+     - The watched LLR (below) leaves in its own window, beat and bit, as the complete record written by the lane
+   * - ``BeatFramed_A``
+     - Each beat carries its window's tag and training flag, ``first`` on the first beat of a first window, and ``m_last_o`` exactly on the last beat of a window marked last
+   * - ``DataPadded_A``
+     - The output data holds the two extrinsic LLRs of the candidate record with zero padding
+   * - ``CandidateValid_A``
+     - A candidate record is presented exactly on each output transfer
+   * - ``StreamHeld_A``
+     - Valid, data, user, last and candidate stay stable while the output is stalled
+   * - ``Progress_A``
+     - A written window whose earlier positions have all been handed waits fewer than 8 cycles for the output to become valid
+   * - ``ReleaseInStep_A``
+     - ``buf_release_o`` frees a lane's buffer no later than its window's last beat leaves and no more than two windows ahead
+   * - ``QueueRoom_A``
+     - The harness's own queues never overflow
+
+The harness follows the output through a reference order: it takes descriptors one a cycle in position order, as *Design notes* (section Merge) describes, and queues every non-empty window. Instead of predicting every LLR it watches one. When a non-empty window is handed the harness may choose it together with any bit index, keeps the record the lane writes there, and checks it where it must leave. Since the solver may pick any window and any bit, every LLR written for an index below ``len`` is checked. A lost, repeated or misplaced beat moves some watched bit off its place, and a window never drained fails ``Progress_A``.
+
+The merge at its real size is too large for an unbounded proof with these engines, and the proofs are bounded. A lane needs 64 cycles to write a window, so no beat can leave before cycle 66. The proof at the real size therefore reaches only the first window of each lane. A second proof cuts the window to 8 bits in a copy of ``bhr_pkg`` that the task writes before it reads the sources, with the slot spacing scaled to 8 cycles. The merge RTL is the same in both.
+
+.. list-table:: Merge tasks
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Task
+     - Depth, time
+     - Reach
+   * - ``full_bmc``
+     - 68 cycles, 80 to 140 s
+     - Real size. First descriptors of both lanes, 64 writes, the bypass of bit 0 and the first beats out.
+   * - ``window8_bmc``
+     - 18 cycles, 80 to 130 s
+     - 8-bit windows. The first windows of both lanes out, both credits taken, the second windows written.
+   * - ``window8_cover``
+     - 18 cycles, 10 s
+     - Reaches both lanes with two windows outstanding, a beat with ``m_last_o`` and a watched bit at the output
+
+Note that the merge relies on the slot spacing. With descriptors of one lane in consecutive cycles its descriptor queue of four overflows (``DescRoom_A``). Any spacing of two cycles or more passes in simulation.
+
+Simulation of the same properties
+---------------------------------
+
+The harnesses are written so that the formal tools read immediate assertions and the simulator reads the same properties as concurrent assertions (``BHR_ASSERT``), with the input ranges as concurrent assumptions that check the stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Testbench
+     - Stimulus and pass rule
+   * - ``tb_lane_acs_check``
+     - Four engines, forward and backward, at the full size and at the proof size. Costs are random, at the caps, or marching (the cap on every pattern with one bit set, moving one place a step), which drives both bounds. Starts come as lane slots or at random, with chained starts. The test fails unless both reduced engines reach both bounds.
+   * - ``tb_merge_check``
+     - Two harnesses, with slot spacings of 64 and 2. Random phases vary how often lanes hand descriptors, empty positions, short windows and output stalls. The test drains at the end and fails if a window is left or if fewer than 100 windows or 50 watched bits left a harness.
+
+Both take ``+cycles=N`` (200,000 in ``make formal``) and ``+seed=N``.
 
 What is not proved
 ------------------
 
-The merge's ordering (nothing lost, duplicated or reordered under any stall) has no proof yet, and the properties of the harness are not yet run as concurrent assertions in the simulator. The design's own assertions cover both in every test.
+- The merge is proved to a bounded depth only. An unbounded proof needs invariants that tie the harness's queues to the merge's descriptor queues, buffers and output registers.
+- The engine is proved at reduced width. The full width rests on the same argument, the elaboration checks and simulation.
+- A chained start is proved from metrics the engine itself reaches, not from a second engine.
+- The branch metric unit, the alpha buffer and the LLR former are outside these proofs.

@@ -3,7 +3,8 @@ forward_compare invariant
 forward_engine engine
 forward_span1 invariant
 forward_span2 invariant
-forward_span3 invariant
+forward_span3_0 invariant
+forward_span3_1 invariant
 forward_span4_0 invariant
 forward_span4_1 invariant
 forward_span4_2 invariant
@@ -14,7 +15,8 @@ backward_compare invariant
 backward_engine engine
 backward_span1 invariant
 backward_span2 invariant
-backward_span3 invariant
+backward_span3_0 invariant
+backward_span3_1 invariant
 backward_span4_0 invariant
 backward_span4_1 invariant
 backward_span4_2 invariant
@@ -29,7 +31,7 @@ engine: mode prove
 engine: depth 2
 cover: mode cover
 cover: depth 12
-timeout 280
+timeout 290
 
 [engines]
 smtbmc bitwuzla
@@ -39,7 +41,8 @@ forward_compare: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.
 forward_engine: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=2 -G SpreadProof=0 -G RelativeProof=0
 forward_span1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=1
 forward_span2: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=2
-forward_span3: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3
+forward_span3_0: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3 -G PairSlices=2 -G PairSlice=0
+forward_span3_1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3 -G PairSlices=2 -G PairSlice=1
 forward_span4_0: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=4 -G PairSlices=4 -G PairSlice=0
 forward_span4_1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=4 -G PairSlices=4 -G PairSlice=1
 forward_span4_2: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=4 -G PairSlices=4 -G PairSlice=2
@@ -50,7 +53,8 @@ backward_compare: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs
 backward_engine: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=2 -G SpreadProof=0 -G RelativeProof=0
 backward_span1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=1
 backward_span2: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=2
-backward_span3: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3
+backward_span3_0: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3 -G PairSlices=2 -G PairSlice=0
+backward_span3_1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3 -G PairSlices=2 -G PairSlice=1
 backward_span4_0: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=4 -G PairSlices=4 -G PairSlice=0
 backward_span4_1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=4 -G PairSlices=4 -G PairSlice=1
 backward_span4_2: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=4 -G PairSlices=4 -G PairSlice=2

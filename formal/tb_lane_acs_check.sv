@@ -1,0 +1,240 @@
+// Recursion engine harness testbench
+
+`timescale 1ns / 1ps
+
+module tb_lane_acs_check;
+
+  import bhr_pkg::*;
+
+  localparam time ClockPeriod = 1.666ns;
+  localparam int unsigned ResetCycles = 5;
+  localparam int unsigned PhaseCycles = 5000;
+  localparam int unsigned NumEngines = 4;
+
+  // Reduced size of the proofs and the real size, each forward and backward
+  localparam int unsigned SmallWidth = 6;
+  localparam int unsigned SmallCost = 3;
+  localparam int unsigned SmallApri = 4;
+
+  logic clk;
+  logic rst_n;
+  logic start;
+  logic chain;
+  logic run;
+  logic apri_bit;
+  logic [NumEngines-1:0] spread_reached;
+  logic [NumEngines-1:0] compare_reached;
+
+  // Costs drawn at the real size and clipped to the reduced one
+  logic [NPAT-1:0][$clog2(COST_CAP+1)-1:0] channel;
+  logic [$clog2(APRI_CAP+1)-1:0] apri;
+  logic [NPAT-1:0][$clog2(SmallCost+1)-1:0] small_channel;
+  logic [$clog2(SmallApri+1)-1:0] small_apri;
+
+  always_comb begin
+    for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
+      small_channel[pattern] = (channel[pattern] == COST_CAP) ? SmallCost :
+          $clog2(SmallCost + 1)'(channel[pattern] % (SmallCost + 1));
+    end
+    small_apri = (apri == APRI_CAP) ? SmallApri : $clog2(SmallApri + 1)'(apri % (SmallApri + 1));
+  end
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    localparam bit Backward = engine[0];
+    localparam bit Small = engine[1];
+
+    if (Small) begin : g_small
+      bhr_lane_acs_check #(
+          .BACKWARD(Backward),
+          .MetricWidth(SmallWidth),
+          .CostCap(SmallCost),
+          .ApriCap(SmallApri)
+      ) u_check (
+          .clk_i            (clk),
+          .rst_ni           (rst_n),
+          .channel_i        (small_channel),
+          .apri_i           (small_apri),
+          .apri_bit_i       (apri_bit),
+          .start_i          (start),
+          .chain_i          (chain),
+          .run_i            (run),
+          .spread_reached_o (spread_reached[engine]),
+          .compare_reached_o(compare_reached[engine])
+      );
+    end else begin : g_full
+      bhr_lane_acs_check #(
+          .BACKWARD(Backward),
+          .MetricWidth(METRIC_W),
+          .CostCap(COST_CAP),
+          .ApriCap(APRI_CAP)
+      ) u_check (
+          .clk_i            (clk),
+          .rst_ni           (rst_n),
+          .channel_i        (channel),
+          .apri_i           (apri),
+          .apri_bit_i       (apri_bit),
+          .start_i          (start),
+          .chain_i          (chain),
+          .run_i            (run),
+          .spread_reached_o (spread_reached[engine]),
+          .compare_reached_o(compare_reached[engine])
+      );
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = !clk;
+  end
+
+  // Count the cycles each bound was reached
+  int unsigned spread_hits [NumEngines];
+  int unsigned compare_hits[NumEngines];
+  int unsigned steps;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      steps += int'(run);
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        spread_hits[engine] += int'(spread_reached[engine]);
+        compare_hits[engine] += int'(compare_reached[engine]);
+      end
+    end
+  end
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  // Phase settings
+  int unsigned march_percent;
+  bit march_up;
+  int unsigned march_bit;
+  int unsigned apri_percent;
+  int unsigned idle_percent;
+  bit lane_slots;
+  int unsigned slot_step;
+  bit begun;
+
+  // Draw the costs of one step
+  // Marching phases charge the cap to every pattern with one bit set, moving that bit one place
+  // a step. Bit k of one step's pattern is bit k + 1 of the next step's, so the charged paths pile
+  // up the cap of several steps on one side of a compare, which is how the bounds are reached.
+  task automatic draw_costs();
+    march_bit = march_up ? (march_bit + 1) % PAT_W : (march_bit + PAT_W - 1) % PAT_W;
+    if (chance(10)) begin
+      march_bit = $urandom_range(PAT_W - 1);
+    end
+    for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
+      if (chance(march_percent)) begin
+        channel[pattern] = pattern[march_bit] ? COST_CAP : '0;
+      end else if (chance(50)) begin
+        channel[pattern] = chance(50) ? '0 : COST_CAP;
+      end else begin
+        channel[pattern] = $clog2(COST_CAP + 1)'($urandom_range(COST_CAP));
+      end
+    end
+    apri_bit = $urandom_range(1);
+    if (!chance(apri_percent)) begin
+      apri = '0;
+    end else if (chance(70)) begin
+      apri = APRI_CAP;
+    end else begin
+      apri = $clog2(APRI_CAP + 1)'($urandom_range(APRI_CAP));
+    end
+  endtask
+
+  // Start and run as the lane does, or at random
+  task automatic draw_control();
+    if (lane_slots) begin
+      if (slot_step == 0 && chance(idle_percent)) begin
+        start = 1'b0;
+        run   = 1'b0;
+      end else begin
+        start = slot_step == 0;
+        run = 1'b1;
+        slot_step = (slot_step == WIN_BITS - 1) ? 0 : slot_step + 1;
+      end
+    end else begin
+      start = chance(5) || !begun;
+      run   = !chance(idle_percent);
+    end
+    chain = begun && chance(50);
+    begun = begun || (start && run && !chain);
+  endtask
+
+  task automatic pick_phase();
+    int unsigned march_choice[3] = '{0, 90, 100};
+    march_percent = march_choice[$urandom_range(2)];
+    march_up = chance(50);
+    apri_percent = $urandom_range(100);
+    idle_percent = $urandom_range(30);
+    lane_slots = chance(60);
+    slot_step = 0;
+    $display("phase: march %0d%% %s, a-priori %0d%%, idle %0d%%, %s", march_percent,
+             march_up ? "up" : "down", apri_percent, idle_percent,
+             lane_slots ? "lane slots" : "random start and run");
+  endtask
+
+  initial begin
+    int unsigned cycles;
+    int unsigned seed;
+    bit failed;
+
+    if (!$value$plusargs("cycles=%d", cycles)) begin
+      cycles = 50000;
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    steps  = 0;
+    failed = 1'b0;
+    begun  = 1'b0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      spread_hits[engine]  = 0;
+      compare_hits[engine] = 0;
+    end
+
+    // Reset with a falling edge before the first clock, and start the first step
+    rst_n = 1'b1;
+    pick_phase();
+    draw_costs();
+    start = 1'b1;
+    run   = 1'b1;
+    chain = 1'b0;
+    #(ClockPeriod / 4) rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    begun = 1'b0;
+
+    // Run random phases
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      if (cycle % PhaseCycles == 0 && cycle != 0) begin
+        pick_phase();
+        $display("cycle %0d: %0d steps", cycle, steps);
+      end
+      draw_costs();
+      draw_control();
+      @(negedge clk);
+    end
+
+    // Require the reduced engines to have reached both bounds
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      $display("engine %0d: spread bound reached %0d times, compare bound %0d times", engine,
+               spread_hits[engine], compare_hits[engine]);
+    end
+    for (int engine = 2; engine < NumEngines; engine++) begin
+      if (spread_hits[engine] == 0 || compare_hits[engine] == 0) begin
+        $display("reduced engine %0d never reached a bound", engine);
+        failed = 1'b1;
+      end
+    end
+    if (failed) begin
+      $display("TEST FAILED");
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+formal/bhr_merge_check.sv
+formal/tb_merge_check.sv

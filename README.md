@@ -48,7 +48,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make mutants` | The mutant table `dv/mutants/table.tsv` |
 | `make study` | The fixed-point study (not in CI) |
 | `make synth` | Synthesis of the whole design on ASAP7 at the slow corner (not in CI) |
-| `make formal` | Formal proofs of the recursion engine at reduced width, about six minutes on 8 cores (not in CI) |
+| `make formal` | Formal proofs of the recursion engine (unbounded, reduced width) and the merge (bounded), then their harnesses in the simulator, about 14 minutes on two jobs (not in CI) |
 | `make coverage` | The tests under Verilator, with line and branch coverage per design file |
 
 ## Measured results
@@ -68,7 +68,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Line and branch coverage of every design file | at least 90% | 100% of 1,355 lines and 415 branches, with 44 reasoned exclusions | `make coverage` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Setup slack at 600 MHz, ASAP7 slow corner | at least 0 | -219 ps (timing report), -73 ps (synthesizer's layout estimate) | `make synth` |
-| State-metric spread and exact compares of the recursion engine, for any input | proved at reduced width | 22 of 22 tasks proved by induction (6-bit metrics, C 3, A 4) | `make formal` |
+| State-metric spread and exact compares of the recursion engine, for any input | proved at reduced width | proved by induction (6-bit metrics, C 3, A 4); merge ordering proved only to bounded depths (68 cycles at full size) | `make formal` |
 | Size | | 640,680 cells, 107,423 registers, 16 register-file macros | `make synth` |
 | Fixed-point study, integer model on 40 sectors | | 6.7 x 10^-5 mismatch, 99.86% of LLRs within 1 LSB | `make study` |
 
@@ -84,7 +84,8 @@ Each line is a missed target, a feature not yet built, or a weakness found durin
 - Throughput meets its limit with no cycle to spare. The buffer credit loop between the merge and the ingress has one cycle of slack, so any cycle added to the lane's path to the merge costs throughput.
 - The hard-decision accuracy has little margin: 9.0 x 10^-5 on the ten sectors of `make accuracy` against a limit of 10^-4. The ports carry no APP, so the measurement takes hard decisions from the LLR signs.
 - The design is larger than the plan's estimate of 400,000 to 550,000 cells, mostly in the 256 BMU pattern units.
-- The formal proofs cover the recursion engine only. The merge's ordering has no proof yet, the proofs do not run in CI, and the harness's properties are not yet run as assertions in the simulator.
+- The merge's ordering is proved only to bounded depths (68 cycles at full size, 18 with 8-bit windows), which reach just the first windows of each lane. The proofs do not run in CI.
+- The merge's descriptor FIFO overflows if one lane hands empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, so this cannot happen in the block, but the merge does not guard against it.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`; those arms are excluded and were shown to run by planted changes. The exclusions are by line number and must be rechecked after every RTL edit.
 - Two mutants are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
 - A mutation probe of every line of the BMU and lane (outside the table) leaves 38 of 276 building mutants alive. Each was judged equivalent by reasoning (ties, unreachable limits, reset values rewritten before use), not by a proof. *Unit testbenches* lists them.
