@@ -315,7 +315,9 @@ satN clamps to the N-bit signed range. round() rounds to the nearest integer; no
 Windows over APB
 ~~~~~~~~~~~~~~~~
 
-The shadow window reads the shadow copy of a dirty entry and the active copy of a clean one, so it always shows the values that a commit would make active. The active window reads the active copy. A write through the shadow window is a read-modify-write of the whole entry: it reads the source copy as above, replaces the addressed field, writes the shadow copy, converts it, marks the entry dirty and makes firmware its owner. When a sector owned the entry, its pending change is discarded and ``fw_took_entry`` is counted.
+The shadow window reads the shadow copy of a dirty entry and the active copy of a clean one, so it always shows the values that a commit would make active. The active window reads the active copy. A write through the shadow window is a read-modify-write of the whole entry: it reads the source copy as above, replaces the addressed field, writes the shadow copy, converts it, marks the entry dirty and makes firmware its owner. When a sector owned the entry, its pending change is discarded and counted in ``FW_TOOK_COUNT``.
+
+A bank window access (read or write) is pending from the cycle after the first cycle in which its transfer is selected (``psel_i`` high) while no initialization pass runs, up to and including the cycle in which it completes. While it is pending, no update issues and no status is applied (see `Adaptation`_). The access waits until no update is in flight before it reads the bank, so every update issued before it is already in the bank, and it acts on the bank as a whole in its completing cycle. Its ``pready_o`` wait is therefore bounded by ``ADAPT_FLIGHT`` plus ten cycles.
 
 Commands
 ~~~~~~~~
@@ -331,6 +333,8 @@ Commands
      - every entry that is dirty and owned by firmware clears its dirty bit
    * - ``CMD.INIT``
      - an initialization pass, see `Initialization`_
+   * - ``CMD.CLEAR_STATS``
+     - every statistics counter is cleared, see `Statistics`_
    * - first beat of a sector accepted
      - the active detector coefficients of all 32 patterns, ``LLR_SCALE.SA`` and ``LLR_SCALE.SO`` are copied into the sector's snapshot
 
@@ -346,19 +350,162 @@ An initialization pass runs after every reset and on ``CMD.INIT``. It loads both
 * M0 = (g0 a[k] + g1 a[k-1] + g2 a[k-2]) * 2^14 for the bits p[0], p[1], p[2], and likewise M1 from p[1], p[2], p[3] and M2 from p[2], p[3], p[4], with g from ``PR_TARGET``;
 * T1 = T2 = 0, VAR = ``INIT_VAR``, P11 = P22 = ``INIT_DELTA``, P12 = 0.
 
-The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle, so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible. The pass takes fewer than 200 cycles.
+The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle, so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
+
+The pass after reset holds ``STATUS.INIT_BUSY`` for 66 cycles. A pass commanded by ``CMD.INIT`` in cycle c first drains the adaptation pipeline: ``STATUS.INIT_BUSY`` is high in cycles c+1 to c + ``INIT_DRAIN`` + 66 (c+1 to c+106), no update issues in these cycles, and every update issued before c+1 reaches the bank before the pass writes it. The pass acts on the entry state in its last cycle. The entries that are dirty and owned by a sector at the start of that cycle are counted in ``DISCARD_COUNT``, and from the next cycle every entry holds the initial values, is clean, has select 0 and is owned by firmware. Statuses accepted before the command are still applied during the pass, against the entry state as it was, and the last cycle of the pass then overrides the state they changed. ``CMD.INIT`` written while a pass runs restarts it, drain included, from the cycle after the write.
 
 Sector status
 -------------
 
-The decoder reports pass or fail for a sector tag on the status port. Accepted statuses enter a queue of four, and ``status_ready_o`` is low while the queue is full, during reset and during an initialization pass. Statuses are applied in order:
+The decoder reports pass or fail for a sector tag on the status port. Accepted statuses enter a queue of four. ``status_ready_o`` is low while the queue is full, during reset and during an initialization pass. Statuses are applied in order, at most one a cycle:
 
 * pass for tag T: every entry that is dirty and owned by T flips its select bit and clears dirty;
 * fail for tag T: every entry that is dirty and owned by T clears dirty.
 
-A status whose tag owns no entry is dropped and counted in ``DROPPED_STATUS_COUNT``. A status is applied, or dropped, no more than six cycles after it is accepted. Entries become owned by a sector only through adaptation, which this release does not contain.
+A status whose tag owns no dirty entry when it is applied is dropped and counted in ``DROPPED_STATUS_COUNT``. The owner field keeps its value when dirty clears.
 
-Adaptation will add two rules, given here because they bound what the queue may do. A status for tag T is applied only after the last output beat of every sector with tag T that was accepted before the status has transferred, and after every update of those sectors has retired, so that a fail reported early cannot be followed by more changes of the failed sector. A bank write through the shadow window makes its entry firmware-owned in the cycle it reads the source copy, so a pass applied during the write can no longer commit the entry.
+A status must not be applied while its sector can still change the bank. A sector starts in the cycle its first beat is accepted and ends ``SECTOR_END_LAT`` (3) cycles after its last output beat transfers. A status for tag T accepted in cycle a waits for every sector with tag T that started before cycle a and had not ended by cycle a (a sector ending in cycle a is not waited for). The status at the head of the queue is ready in cycle c when
+
+* it was accepted before cycle c,
+* every sector it waits for ended before cycle c,
+* the status before it was applied before cycle c, and
+* no bank window access is pending in cycle c.
+
+While the head status is ready, no update issues. A ready status is applied in the first cycle in which no update is in flight (see `Issue`_). Its effect on select, dirty and owner is visible from the next cycle. With no sector of its tag in the block and nothing in flight, a status accepted in cycle a is applied in cycle a + 1.
+
+Sectors that share a tag while a status for it is pending also share its outcome. A sector that starts after the status was accepted is not waited for, but its updates can read an entry that the earlier sector left dirty, and a fail then clears them too.
+
+Adaptation
+----------
+
+The block adapts the bank on line with recursive least squares (RLS). Each output transfer carries two bits, and each bit with a full pattern inside its sector is a candidate. At most one candidate a transfer issues an update, which reads its pattern's entry, runs the arithmetic below and writes the whole entry into the shadow copy, where it stays until a status for its sector commits or discards it. Adaptation is off after reset. ``ADAPT_CTRL.TRAIN_EN`` enables it for training sectors, which adapt on their known bits, and ``ADAPT_CTRL.DD_EN`` for other sectors, which adapt on their hard decisions (decision-directed).
+
+The cycle counts that decide which update issues, and when a status or an event takes effect, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Cycles
+     - From, to
+   * - ``ADAPT_ISSUE_LAT``
+     - 2
+     - Output transfer to the issue check of its candidate
+   * - ``ADAPT_WB_LAT``
+     - 32
+     - Issue check to write-back into the shadow copy
+   * - ``ADAPT_FLIGHT``
+     - 36
+     - Issue check to the last cycle the update is in flight
+   * - ``SECTOR_END_LAT``
+     - 3
+     - Last output transfer of a sector to its end
+   * - ``INIT_DRAIN``
+     - 40
+     - Drain of a commanded initialization pass
+   * - ``COUNT_LAT``
+     - 4
+     - Event to the first counter read that sees it
+   * - ``QUALITY_LAT``
+     - 32
+     - Last output transfer to the first read of its quality figures
+
+Controls
+~~~~~~~~
+
+``ADAPT_CTRL``, ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL`` and ``INIT_DELTA`` are captured for a sector in the cycle of its first output transfer. A register write that completes in that cycle is seen from the next sector on. K, the forgetting exponent, is ``ADAPT_CTRL.FORGET_K`` clamped to 6 to 12, and the forgetting factor is 1 - 2^-K.
+
+Candidates
+~~~~~~~~~~
+
+Bit k of a sector of N bits is a candidate when k >= 4. Its pattern p has p[i] = b[k-i] for i = 0 to 4, where b is the known bit in a training sector and the hard decision (see `LLR formation`_) otherwise. Its samples are y[k], y[k-1] and y[k-2]. A candidate is eligible when all of these hold:
+
+* the sector is a training sector and ``TRAIN_EN`` is set, or it is not and ``DD_EN`` is set;
+* in a sector that is not a training sector, the APP magnitudes of bits k-4 to k are all at least ``ADAPT_CTRL.THRESHOLD``;
+* no erased bit j of the sector lies in k - 4 - MARGIN <= j <= k + MARGIN, where MARGIN is ``ADAPT_CTRL.MARGIN``. Erased means the ``erase`` flag, or a clipped sample while clip erasure is on for the sector.
+
+For every output transfer the first eligible candidate of its two bits is chosen (bit 0 of the beat before bit 1), and the other is ignored.
+
+Issue
+~~~~~
+
+The chosen candidate of a transfer in cycle t, of pattern p and of a sector with tag T, is checked in cycle c = t + ``ADAPT_ISSUE_LAT`` (t + 2). The first of these rules that holds decides its fate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Condition in cycle c
+     - Outcome
+   * - ``STATUS.INIT_BUSY`` is high, a bank window access is pending, or the head status is ready (see `Sector status`_)
+     - skipped, counted in ``HOLD_SKIP_COUNT``
+   * - an update of p is in flight for p: it was issued in one of the cycles c - 32 to c - 1 (``ADAPT_WB_LAT``)
+     - skipped, counted in ``SKIP_COUNT[p]``
+   * - p is dirty and owned by firmware or by another tag
+     - skipped, counted in ``OWNER_SKIP_COUNT``
+   * - otherwise
+     - issued, counted in ``UPDATE_COUNT[p]``
+
+The check sees the select, dirty and owner state at the start of cycle c, before any status or command of that cycle. An issued update reads the shadow copy of p when p is dirty (and so owned by T), and the active copy when p is clean. It writes its result into the shadow copy in cycle c + ``ADAPT_WB_LAT`` (c + 32), and from the next cycle p is dirty and owned by T. Its detector coefficients are in the shadow register copy five cycles after the write. An update issued in cycle c is in flight in cycles c+1 to c + ``ADAPT_FLIGHT`` (c + 36).
+
+No entry can change between an update's read and its write: another update of the pattern is skipped, no status is applied while an update is in flight, a bank window access waits until nothing is in flight, and the firmware commands touch only firmware-owned entries.
+
+RLS arithmetic
+~~~~~~~~~~~~~~
+
+All values are integers and every step is exact unless it names a rounding. ``>>>`` is an arithmetic right shift and sat32 clamps to the signed 32-bit range. The source entry gives T1, T2, M0, M1, M2, V = ``VAR``, A = ``P11``, B = ``P12`` and C = ``P22`` in the formats of `Coefficient bank`_, with A and C unsigned and B signed. The P fields hold P times 2^K, so that their scale does not depend on K, with 32 fraction bits. y0, y1 and y2 are the candidate's samples y[k], y[k-1] and y[k-2].
+
+#. Noise, 14 fraction bits: N_j = y_j * 2^14 - M_j for j = 0, 1, 2.
+#. Regressor and target, 4 fraction bits: x_j = (N_j + 2^9) >>> 10.
+#. Prediction error, 4 fraction bits: e = x0 - ((T1 x1 + T2 x2 + 2^21) >>> 22).
+#. P times x, 24 fraction bits: pi1 = sat32((A x1 + B x2 + 2^11) >>> 12) and pi2 = sat32((B x1 + C x2 + 2^11) >>> 12).
+#. Quadratic form, 28 fraction bits: s = x1 pi1 + x2 pi2.
+#. Denominator, 28 fraction bits: d = 2^28 - 2^(28-K) + (s >>> K). This is computed only when s >= 0.
+#. Reciprocal: msb = floor(log2 d), i = the seven bits of d just below msb (bits msb-1 to msb-7), R = RECIP[i] of `Coefficient conversion`_, and h = msb + K - 28.
+#. Gain, 32 fraction bits: g_j = sat32((pi_j R + 2^(h-1)) >>> h) for j = 1, 2.
+#. Taps: T_j' = T_j + ((g_j e + 2^13) >>> 14).
+#. P: A1 = A - ((g1 pi1 + 2^23) >>> 24), B1 = B - ((g1 pi2 + 2^23) >>> 24), C1 = C - ((g2 pi2 + 2^23) >>> 24), then A' = A1 + ((A1 + 2^(K-1)) >>> K), and likewise B' from B1 and C' from C1.
+#. Means: M_j' = sat24(M_j + ((N_j + 2^(K-1)) >>> K)), where sat24 clamps to the signed 24-bit range.
+#. Variance, 8 fraction bits: V' = V + ((e^2 - V + 2^(K-1)) >>> K).
+
+The update diverges when s < 0, when |T1'| or |T2'| is 2^22 or more (a tap magnitude of one or more), when A' or C' is negative or larger than ``P_LIMIT``, when B' is outside the signed 32-bit range, or when V' is below ``VAR_FLOOR`` or above ``VAR_CEIL``. An update that does not diverge writes T1', T2', M0', M1', M2', V', A', B' and C', each of which then fits its field. An update that diverges writes the source entry unchanged except for P11 = P22 = ``INIT_DELTA`` and P12 = 0, counts the event in ``DIVERGE_COUNT`` and sets ``ERROR.DIVERGENCE``. Either write makes the entry dirty and owned by T.
+
+With every input in range, the magnitudes stay within these widths, which a design may use: N_j 25 bits signed, x_j 15 bits, e 17 bits, s 47 bits, d 41 bits (so msb is 27 to 40 and h is 5 to 24), T_j' 35 bits, A1, B1 and C1 40 bits, V' 33 bits.
+
+Erasures
+~~~~~~~~
+
+No update uses a bit within MARGIN bits of an erased bit, or a pattern that holds an erased bit, so the samples of an erasure burst never reach the bank, and neither do the decisions whose channel evidence the burst removed. A sector whose status is a fail leaves the committed bank bit-identical, whatever its erasures. A sector whose status is a pass commits only updates from candidates outside every burst and its margin, so two sectors that differ only in the samples inside a burst commit the same bank.
+
+Statistics
+----------
+
+The block counts events in saturating 32-bit counters (see `Registers`_). An event in cycle e is added so that a counter read that completes in cycle e + ``COUNT_LAT`` (e + 4) or later includes it, and one that completes earlier does not. ``CMD.CLEAR_STATS`` completing in cycle r sets every counter to the count of its events of cycles r - 3 and later, so the events of cycles up to r - 4 are cleared and no event is lost. The cycle of each event is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Event cycle
+   * - ``FRAMING_COUNT``, ``ERASED_COUNT``, ``CLIP_COUNT``
+     - The cycle the input beat is accepted. ``ERASED_COUNT`` adds the beat's erased bits (0 to 2), ``CLIP_COUNT`` its clipped samples (0 to 2)
+   * - ``DROPPED_STATUS_COUNT``
+     - The cycle the status would have been applied
+   * - ``FW_TOOK_COUNT``
+     - The completing cycle of the bank window write
+   * - ``UPDATE_COUNT[p]``, ``SKIP_COUNT[p]``, ``OWNER_SKIP_COUNT``, ``HOLD_SKIP_COUNT``
+     - The issue check, t + 2 for an output transfer in cycle t
+   * - ``DIVERGE_COUNT``
+     - The write-back, issue check + 32
+   * - ``DISCARD_COUNT``
+     - The last cycle of the initialization pass, adding the number of entries discarded (0 to 32)
+   * - ``SECTOR_COUNT``
+     - The last output transfer of a sector
+
+Sector quality
+~~~~~~~~~~~~~~
+
+For every sector the block sums the APP magnitudes of its bits (S), counts its bits (N) and counts the bits whose APP magnitude is below ``QUALITY_CTRL.LOW_THRESH`` (L). The threshold is captured in the cycle of the sector's first output transfer. N, S and L stop counting after the first 2^20 - 1 bits of a sector. ``QUALITY`` holds MEAN = floor(16 S / N), the mean APP magnitude with four fraction bits, and the sector's tag, ``QUALITY_LOW`` holds L and ``QUALITY_BITS`` holds N. The three registers change together and show the last sector whose last output transfer was in cycle r - ``QUALITY_LAT`` (r - 32) or earlier, for a read that completes in cycle r. ``QUALITY.VALID`` is 0 until the first sector after reset has been captured.
 
 Registers
 ---------
@@ -402,23 +549,23 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
    * - 0x014
      - ``INIT_DELTA``
      - RW
-     - 0x0001_0000
-     - [31:0] P diagonal loaded by initialization and by divergence resets
+     - 0x0200_0000
+     - [31:0] P diagonal loaded by initialization and by divergence resets (P times 2^K, 32 fraction bits). Captured per sector for divergence resets
    * - 0x018
      - ``CMD``
      - WO
      - 0
-     - [0] ``INIT``, [1] ``FW_COMMIT``, [2] ``FW_DISCARD``: write 1 to act; reads return 0. Several bits act in the order listed
+     - [0] ``INIT``, [1] ``FW_COMMIT``, [2] ``FW_DISCARD``, [3] ``CLEAR_STATS``: write 1 to act; reads return 0. Several bits act in the order listed
    * - 0x01C
      - ``STATUS``
      - RO
      - 
-     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued
+     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, a sector has started and not ended, or an update is in flight
    * - 0x020
      - ``ERROR``
      - W1C
      - 0
-     - [0] ``TAG_CHANGE``, [1] ``TRAINING_CHANGE``, [2] ``OVERLENGTH``: sticky, write 1 to clear
+     - [0] ``TAG_CHANGE``, [1] ``TRAINING_CHANGE``, [2] ``OVERLENGTH``, [3] ``DIVERGENCE``: sticky, write 1 to clear
    * - 0x024
      - ``FRAMING_COUNT``
      - RO
@@ -434,6 +581,91 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - RO
      - 0
      - Sector changes discarded by firmware writes, saturating
+   * - 0x030
+     - ``ADAPT_CTRL``
+     - RW
+     - 0x0004_0880
+     - [0] ``TRAIN_EN``, [1] ``DD_EN``, [7:4] ``FORGET_K`` (acts as 6 below 6 and as 12 above 12), [13:8] ``THRESHOLD``, APP magnitude for decision-directed candidates, [21:16] ``MARGIN``, erasure margin in bits (captured per sector)
+   * - 0x034
+     - ``P_LIMIT``
+     - RW
+     - 0xFFFF_FFFF
+     - [31:0] largest P diagonal that does not diverge (captured per sector)
+   * - 0x038
+     - ``VAR_FLOOR``
+     - RW
+     - 0x00_0100
+     - [23:0] smallest variance that does not diverge, eight fraction bits (captured per sector)
+   * - 0x03C
+     - ``VAR_CEIL``
+     - RW
+     - 0xFF_FFFF
+     - [23:0] largest variance that does not diverge (captured per sector)
+   * - 0x040
+     - ``QUALITY_CTRL``
+     - RW
+     - 0x0000_0004
+     - [5:0] ``LOW_THRESH``, APP magnitude below which a bit counts as low-confidence (captured per sector)
+   * - 0x044
+     - ``QUALITY``
+     - RO
+     - 0
+     - [3:0] ``TAG``, [4] ``VALID``, [25:16] ``MEAN``, see `Sector quality`_
+   * - 0x048
+     - ``QUALITY_LOW``
+     - RO
+     - 0
+     - [19:0] low-confidence bits of the sector
+   * - 0x04C
+     - ``QUALITY_BITS``
+     - RO
+     - 0
+     - [19:0] bits of the sector, up to 2^20 - 1
+   * - 0x050
+     - ``DIVERGE_COUNT``
+     - RO
+     - 0
+     - Divergent updates
+   * - 0x054
+     - ``OWNER_SKIP_COUNT``
+     - RO
+     - 0
+     - Candidates skipped because another owner holds the pattern
+   * - 0x058
+     - ``HOLD_SKIP_COUNT``
+     - RO
+     - 0
+     - Candidates skipped during an initialization pass, a bank window access or a ready status
+   * - 0x05C
+     - ``DISCARD_COUNT``
+     - RO
+     - 0
+     - Sector changes discarded by initialization passes
+   * - 0x060
+     - ``ERASED_COUNT``
+     - RO
+     - 0
+     - Erased bits accepted, clip erasure included
+   * - 0x064
+     - ``CLIP_COUNT``
+     - RO
+     - 0
+     - Clipped samples accepted
+   * - 0x068
+     - ``SECTOR_COUNT``
+     - RO
+     - 0
+     - Sectors whose last output beat has transferred
+   * - 0x100 + 4 p
+     - ``UPDATE_COUNT[p]``
+     - RO
+     - 0
+     - Updates issued for pattern p
+   * - 0x180 + 4 p
+     - ``SKIP_COUNT[p]``
+     - RO
+     - 0
+     - Candidates of pattern p skipped because an update of p was in flight
    * - 0x1000 + 0x40 p + 4 f
      - ``SHADOW[p].f``
      - RW
@@ -450,7 +682,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - 
      - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
 
-Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. A sticky bit set in the same cycle as its clear stays set, and a counter read in the same cycle as its increment returns the value before the increment. An event is visible in ``ERROR`` and in the counters no later than four cycles after it happens: after the acceptance of the beat that caused it, or after a status is dropped. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
+Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. Every counter saturates at 2^32 - 1 and is cleared by ``CMD.CLEAR_STATS``. `Statistics`_ gives the exact cycle from which a read sees an event. A sticky bit set in the same cycle as its clear stays set. An event is visible in ``ERROR`` no later than four cycles after it happens. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
 
 Requests that meet
 ------------------
@@ -466,6 +698,20 @@ Requests that meet
      - The status applies first. Both act on disjoint owners, so the order shows only in counters
    * - A bank write while the entry is owned by a sector
      - Firmware takes the entry from the active copy, and the sector's change is discarded and counted
+   * - A bank window access while updates are in flight or candidates arrive
+     - The access waits until nothing is in flight, and no update issues from the cycle after its setup phase until it completes. A candidate checked in that cycle is skipped
+   * - A status ready while updates are in flight
+     - No further update issues, and the status is applied once the pipeline is empty
+   * - A candidate checked in the cycle a status or command acts
+     - The check sees the bank before the status or command. No update issues in a cycle in which a status is applied
+   * - Two candidates of one pattern within 32 cycles
+     - The later one is skipped and counted in ``SKIP_COUNT``
+   * - A write-back and a status for its tag in one cycle
+     - Only possible for a sector that started after the status was accepted. The status sees the entry as it was before the write-back
+   * - ``CMD.INIT`` with updates in flight
+     - The updates land, the pass then overwrites them, and the sector-owned entries it finds dirty are counted in ``DISCARD_COUNT``
+   * - ``CMD.CLEAR_STATS`` in the cycle of an event
+     - See `Statistics`_. No event is lost or counted twice
    * - ``CMD.INIT`` during a sector
      - Input waits during the pass. The sector in progress keeps its snapshot
    * - Tag or training change inside a sector
@@ -474,7 +720,7 @@ Requests that meet
 Reset
 -----
 
-There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register to its reset value, drops all data in flight, and starts an initialization pass. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
+There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
 
 Throughput and latency
 ----------------------

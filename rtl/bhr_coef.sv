@@ -340,6 +340,7 @@ module bhr_coef
     ev_d.status_applied = status_apply && |status_hit;
     ev_d.status_dropped = status_apply && !(|status_hit);
     ev_d.fw_took_entry  = access_took;
+    ev_d.discarded      = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

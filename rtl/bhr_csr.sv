@@ -91,11 +91,13 @@ module bhr_csr
   logic unused_inputs;
   assign unused_inputs = ^{
       pprot_i,
+      in_ev_i.tag,
       in_ev_i.sector_start,
       in_ev_i.sector_end,
       in_ev_i.clipped,
       in_ev_i.erased,
-      coef_ev_i.status_applied
+      coef_ev_i.status_applied,
+      coef_ev_i.discarded
   };
 
   // Decode the transfer

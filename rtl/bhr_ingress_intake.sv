@@ -378,6 +378,7 @@ module bhr_ingress_intake
   always_comb begin
     ev_d = '0;
     if (accept) begin
+      ev_d.tag = first_beat ? s_user_i.tag : tag_q;
       ev_d.sector_start = first_beat;
       ev_d.sector_end = s_last_i;
       ev_d.tag_change = !first_beat && s_user_i.tag != tag_q;

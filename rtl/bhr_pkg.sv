@@ -75,7 +75,7 @@ package bhr_pkg;
   localparam logic signed [SAMPLE_W-1:0] PR_G1_RESET = 8'sd32;
   localparam logic signed [SAMPLE_W-1:0] PR_G2_RESET = 8'sd16;
   localparam logic [VAR_W-1:0] INIT_VAR_RESET = 24'd33656;
-  localparam logic [31:0] INIT_DELTA_RESET = 32'h0001_0000;
+  localparam logic [31:0] INIT_DELTA_RESET = 32'h0200_0000;
 
   // Full-precision RLS state formats
   localparam int unsigned RLS_TAP_W = 24;
@@ -96,6 +96,37 @@ package bhr_pkg;
 
   // Status queue
   localparam int unsigned STATUS_DEPTH = 4;
+
+  // Adaptation timing, in cycles from the event named
+  localparam int unsigned ADAPT_ISSUE_LAT = 2;  // output transfer to issue check
+  localparam int unsigned ADAPT_WB_LAT = 32;  // issue check to write-back
+  localparam int unsigned ADAPT_FLIGHT = 36;  // issue check to the last cycle in flight
+  localparam int unsigned SECTOR_END_LAT = 3;  // last output transfer to sector end
+  localparam int unsigned INIT_DRAIN = 40;  // commanded pass, drain before the writes
+  localparam int unsigned COUNT_LAT = 4;  // event to first read that sees it
+  localparam int unsigned QUALITY_LAT = 32;  // last output transfer to quality figures
+  localparam int unsigned LIVE_W = 4;  // sectors of one tag between start and end
+
+  // Adaptation controls
+  localparam int unsigned FORGET_K_W = 4;
+  localparam int unsigned FORGET_K_MIN = 6;
+  localparam int unsigned FORGET_K_MAX = 12;
+  localparam int unsigned MARGIN_W = 6;
+  localparam int unsigned RUN_W = 7;
+
+  // RLS arithmetic formats
+  localparam int unsigned RLS_X_FRAC = 4;
+  localparam int unsigned RLS_NOISE_SHIFT = RLS_MEAN_FRAC - RLS_X_FRAC;
+  localparam int unsigned RLS_PI_FRAC = 24;
+  localparam int unsigned RLS_S_FRAC = 28;
+  localparam int unsigned RLS_GAIN_FRAC = 32;
+  localparam int unsigned RLS_P_FRAC = 32;
+
+  // Quality figures
+  localparam int unsigned QUALITY_COUNT_W = 20;
+  localparam int unsigned QUALITY_SUM_W = QUALITY_COUNT_W + APPMAG_W;
+  localparam int unsigned QUALITY_MEAN_FRAC = 4;
+  localparam int unsigned QUALITY_MEAN_W = APPMAG_W + QUALITY_MEAN_FRAC;
 
   // Streams of a lane
   typedef enum logic [1:0] {
@@ -288,8 +319,32 @@ package bhr_pkg;
     logic pass;
   } bhr_status_t;
 
+  // Adaptation controls, captured per sector at its first output beat
+  typedef struct packed {
+    logic train_en;
+    logic dd_en;
+    logic [FORGET_K_W-1:0] forget_k;
+    logic [APPMAG_W-1:0] threshold;
+    logic [MARGIN_W-1:0] margin;
+    logic [RLS_P_W-1:0] p_limit;
+    logic [VAR_W-1:0] var_floor;
+    logic [VAR_W-1:0] var_ceil;
+    logic [RLS_P_W-1:0] delta;
+  } bhr_rls_cfg_t;
+
+  // Adaptation events, one issue check and one write-back a cycle at most
+  typedef struct packed {
+    logic update;
+    logic skip_busy;
+    logic skip_owner;
+    logic skip_hold;
+    logic [PAT_W-1:0] pattern;
+    logic diverge;
+  } bhr_rls_ev_t;
+
   // Ingress events for statistics and sticky errors
   typedef struct packed {
+    logic [TAG_W-1:0] tag;
     logic sector_start;
     logic sector_end;
     logic tag_change;
@@ -304,6 +359,7 @@ package bhr_pkg;
     logic status_applied;
     logic status_dropped;
     logic fw_took_entry;
+    logic [PAT_W:0] discarded;
   } bhr_coef_ev_t;
 
 endpackage
