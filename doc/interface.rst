@@ -560,7 +560,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``STATUS``
      - RO
      - 
-     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, a sector has started and not ended, or an update is in flight
+     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
    * - 0x020
      - ``ERROR``
      - W1C
