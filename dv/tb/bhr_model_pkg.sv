@@ -49,7 +49,7 @@ package bhr_model_pkg;
   localparam logic [31:0] LLR_SCALE_RESET = 32'h0010_0400;
   localparam logic [31:0] PR_TARGET_RESET = 32'h0010_2010;
   localparam logic [31:0] INIT_VAR_RESET = 32'h0000_8378;
-  localparam logic [31:0] INIT_DELTA_RESET = 32'h0001_0000;
+  localparam logic [31:0] INIT_DELTA_RESET = 32'h0200_0000;
 
   // Writable bits of each register
   localparam logic [31:0] CTRL_MASK = 32'h0000_0001;

@@ -3068,6 +3068,9 @@ package bhr_tb_pkg;
     endtask
   endclass
 
+  // Adaptation and statistics tests
+  `include "bhr_tb_adapt_tests.svh"
+
   // Test names
   class bhr_test_factory;
     static function bhr_test create(string name);
@@ -3176,7 +3179,7 @@ package bhr_tb_pkg;
           bhr_test_bank_conversion_rails test = new();
           return test;
         end
-        default: return null;
+        default: return create_adapt_test(name);
       endcase
     endfunction
   endclass

@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/bhr_tb_if.sv
 dv/tb/bhr_model_pkg.sv
 dv/tb/bhr_tb_pkg.sv
