@@ -64,7 +64,7 @@ TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test coverage formal \
-  mutants study accuracy synth pnr versions clean FORCE
+  mutants study accuracy adaptation synth pnr versions clean FORCE
 
 help:
 	@echo "Targets:"
@@ -77,6 +77,7 @@ help:
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
+	@echo "  adaptation  adaptation figures of the RTL (ADAPTATION_ARGS)"
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
 	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
@@ -212,6 +213,20 @@ accuracy: $(RTL_LIST)
 	@$(PYTHON) dv/acc/run_accuracy.py --out $(ACC_DIR) --log $(ACC_SIM_DIR)/sim.log \
 	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ACCURACY_ARGS) -- \
 	  $(call sim_run_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f,@PLUSARGS@)
+
+# Adaptation figures of the RTL
+ADAPT_DIR := $(BUILD)/adaptation
+ADAPT_SIM_DIR := $(BUILD)/adapt_sim
+ADAPTATION_ARGS ?=
+adaptation: $(RTL_LIST)
+	@mkdir -p $(ADAPT_SIM_DIR)
+	@echo "make adaptation: building tb_adapt ($(SIM))"
+	@$(call sim_build_$(SIM),tb_adapt,$(ADAPT_SIM_DIR),dv/adapt/tb_adapt.f) \
+	  > $(ADAPT_SIM_DIR)/build.log 2>&1 || { tail -n 20 $(ADAPT_SIM_DIR)/build.log; \
+	  echo "make adaptation: FAILED, tb_adapt did not build"; exit 1; }
+	@$(PYTHON) dv/adapt/run_adaptation.py --out $(ADAPT_DIR) --log $(ADAPT_SIM_DIR)/sim.log \
+	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ADAPTATION_ARGS) -- \
+	  $(call sim_run_$(SIM),tb_adapt,$(ADAPT_SIM_DIR),dv/adapt/tb_adapt.f,@PLUSARGS@)
 
 # Formal proofs
 # Every task of every .sby file in formal/ must pass within the time limit of its file. The proof
