@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through the plan and reported the faults they could show. A second review of the plan later added four cases (R1 to R4). The table keeps each failing case, its severity, what was changed, and the test or run that covers it. Test names are those of ``make test`` unless another target is named.
+The architecture was reviewed before any RTL was written, by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through the plan and reported the faults they could show. A second review of the plan later added four cases (R1 to R4), and the review of the adaptation design before its RTL added A1 to A6. The table keeps each failing case, its severity, what was changed, and the test or run that covers it. Test names are those of ``make test`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -30,13 +30,13 @@ The architecture was reviewed before any RTL was written, by reviewers who had n
    * - 4
      - An update in flight retires into an entry that an initialization command has just loaded and committed.
      - high
-     - A commanded initialization blocks update issue, drains the adaptation and conversion pipelines and holds bank accesses until it ends.
-     - Adaptation is not built yet. ``init_during_sector`` covers the input side
+     - A commanded initialization blocks update issue, drains the adaptation and conversion pipelines for ``INIT_DRAIN`` cycles and holds bank accesses until it ends. The entries it finds dirty and sector-owned are counted.
+     - ``init_with_updates_in_flight``, ``init_during_sector``
    * - 5
      - A training sector of all zeros keeps pattern 0 in flight, so a firmware write waits a whole sector or is overwritten by an update write-back.
      - medium
-     - A pending bank write blocks new updates of its pattern and wins a same-cycle meeting.
-     - Adaptation is not built yet
+     - A pending bank access blocks the issue of every update, not only of its pattern (see A2), and waits at most ``ADAPT_FLIGHT`` cycles for the updates in flight. It wins a same-cycle meeting.
+     - ``apb_bank_during_adaptation``, ``hazard_single_pattern``
    * - 6
      - The distance to the next erasure saturates at the largest margin, so a margin of 63 either freezes every update or misses an erasure 63 bits ahead.
      - medium
@@ -65,8 +65,8 @@ The architecture was reviewed before any RTL was written, by reviewers who had n
    * - 11
      - Back-to-back decision-directed sectors adapt a pattern only every other sector.
      - medium
-     - Accepted and documented. A status applies as soon as its sector has retired.
-     - Adaptation is not built yet
+     - Accepted and documented. A status applies as soon as its sectors have ended and nothing is in flight.
+     - ``decoder_latency_statuses``, which reports the owner-conflict skips
    * - R1
      - Under an output stall the lanes run out of order. B(7) in slot 11 reads its context from window 6 and frees entry 6 although B(6) has not run, and sector 3's window 14 overwrites it.
      - high
@@ -80,10 +80,40 @@ The architecture was reviewed before any RTL was written, by reviewers who had n
    * - R3
      - A fail status applied while the rest of its sector is still being output lets the sector dirty entries again, and a later pass of a reused tag commits them.
      - high
-     - A status is applied only after the last output beat of its sector has transferred and every update of that sector has retired. The rule is in the specification for adaptation.
-     - Adaptation is not built yet
+     - A status waits for every sector of its tag that started before it was accepted, until ``SECTOR_END_LAT`` cycles after that sector's last output beat, and then until no update is in flight.
+     - ``fail_after_next_started``, ``second_pass_same_tag``
    * - R4
      - A pass status applied during a firmware read-modify-write makes the shadow copy active, and the write then lands in the active copy.
      - high
      - The entry becomes firmware-owned in the cycle its source copy is read, and a bank write completes its conversion before its transfer completes, so no command overtakes it.
-     - ``bank_rmw_status`` once adaptation can give sectors ownership
+     - ``apb_bank_during_adaptation``, ``fail_then_field_write``
+   * - A1
+     - Sector B reuses tag T after a fail for T was accepted. An update of B reads an entry that the failed sector left dirty, the fail is applied while the update is in flight, and the write-back makes the entry dirty again with the failed sector's state. A pass for B then commits it.
+     - high
+     - While the head status is ready no update issues, and it is applied only in a cycle with no update in flight. The failed state can then reach B only through write-backs that land before the fail, which the fail clears.
+     - ``second_pass_same_tag``, ``fail_after_next_started``
+   * - A2
+     - Decision-directed candidates issue on most output transfers. A firmware bank access needs the RAM read port and then the write port, and a sector can keep both busy for its whole length.
+     - medium
+     - A pending bank access holds the issue of every update and waits until none is in flight, so its wait is bounded by ``ADAPT_FLIGHT`` plus ten cycles. The skipped candidates are counted in ``HOLD_SKIP_COUNT``.
+     - ``apb_bank_during_adaptation``
+   * - A3
+     - A status is applied between the cycle a bank window read takes the entry and the cycle the transfer completes. The data returned then belongs to neither state, and a model that acts at the transfer cannot predict it.
+     - medium
+     - No status is applied while a bank window access is pending, so every access acts on the bank at one point.
+     - ``apb_bank_during_adaptation``, ``stats_random``
+   * - A4
+     - P held with 32 fraction bits at a forgetting factor of 1 - 2^-12 settles near 2^-19 times the inverse noise power, so a step changes it by about one LSB and rounding steers it.
+     - medium
+     - The P fields hold P times 2^K, which settles near the inverse noise power for every K, and the gain carries the 2^-K.
+     - ``make adaptation`` (taps against the double-precision RLS fed the same updates)
+   * - A5
+     - A status for tag T is accepted in the cycle a sector of T ends. Counting that sector makes the status wait for an end that has already passed, and the queue stops.
+     - high
+     - A sector that ends in the cycle a status is accepted is not waited for, and the wait count is taken less that end.
+     - The status queue assertions of ``bhr_coef``, ``decoder_latency_statuses``, ``status_queue_full``
+   * - A6
+     - Two bits of one transfer and the candidates of consecutive transfers can name one pattern, and the second update would read the entry before the first one has written it.
+     - high
+     - At most one candidate a transfer issues, and a candidate whose pattern was issued within ``ADAPT_WB_LAT`` cycles is skipped and counted.
+     - ``hazard_single_pattern``, the in-flight assertions of ``bhr_rls``
