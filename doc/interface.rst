@@ -257,7 +257,7 @@ Constants
      - 15
      - State metric width
 
-The fixed-point study in *Fixed-point study* sets these.
+The fixed-point study in *Fixed-point study* sets these. The state metrics are 15 bits wide, where 12-bit metrics were first intended, because no 12-bit point of the study meets the hard-decision limit of 1 in 10^4 (the best reaches 2.7 x 10^-4, see *Fixed-point study*, section *Sweep*).
 
 Coefficient bank
 ----------------

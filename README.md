@@ -18,7 +18,7 @@ bihamr-DDNP is a soft-output, data-dependent noise-predictive detector for a har
 
 ## Features
 
-- 16-state max-log-MAP on 15-bit modulo metrics, one radix-2 step a cycle per recursion, two lanes taking alternate 64-bit windows, each recursion preceded by a 64-step acquisition.
+- 16-state max-log-MAP on 15-bit modulo metrics (12 bits were first intended, but no 12-bit point of the fixed-point study meets the hard-decision limit, see *Fixed-point study*, section *Sweep*), one radix-2 step a cycle per recursion, two lanes taking alternate 64-bit windows, each recursion preceded by a 64-step acquisition.
 - Whitened branch costs per 5-bit pattern: mean vector, two predictor taps, reciprocal and log of the prediction-error variance, channel cost capped at 16 nats, one-sided a-priori term.
 - Erased and clipped bits get equal channel costs. Samples before a sector start are taken as noise-free, so no sector depends on another.
 - Coefficient bank with active and shadow copies, per-pattern dirty and owner bits, whole-entry read-modify-write from APB, firmware commit and discard, and an initialization pass from the programmed 3-tap target. A sector is detected with the snapshot taken at its first beat.
@@ -53,7 +53,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release by the make target named beside it. The targets are those of the customer's requirements.
+Every figure below was measured on the RTL of this release by the make target named beside it. The limits are the specification's.
 
 | Figure | Target | Measured | Target that measured it |
 | --- | --- | --- | --- |
@@ -83,7 +83,7 @@ Each line is a missed target, a feature not yet built, or a weakness found durin
 - The layout flow (`make pnr`) is not set up, so no layout, equivalence check of a routed netlist or gate-level simulation has been run. *Synthesis* proposes how the layout will be split.
 - Throughput meets its limit with no cycle to spare. The buffer credit loop between the merge and the ingress has one cycle of slack, so any cycle added to the lane's path to the merge costs throughput.
 - The hard-decision accuracy has little margin: 9.0 x 10^-5 on the ten sectors of `make accuracy` against a limit of 10^-4. The ports carry no APP, so the measurement takes hard decisions from the LLR signs.
-- The design is larger than the plan's estimate of 400,000 to 550,000 cells, mostly in the 256 BMU pattern units.
+- The design is large: 640,680 cells in `make synth`, most of them in the 256 BMU pattern units.
 - The merge's ordering is proved only to bounded depths (68 cycles at full size, 18 with 8-bit windows), which reach just the first windows of each lane. The proofs do not run in CI.
 - The merge's descriptor FIFO overflows if one lane hands empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, so this cannot happen in the block, but the merge does not guard against it.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`; those arms are excluded and were shown to run by planted changes. The exclusions are by line number and must be rechecked after every RTL edit.
