@@ -23,15 +23,15 @@ module bhr_bmu
 );
 
   // Stages, counted in registers after the record input
-  localparam int unsigned PriorScaleStage = 3;
+  localparam int unsigned PriorScaleStage = 4;
   localparam int unsigned ScaleSelectStage = 4;
-  localparam int unsigned ShiftSelectStage = 5;
-  localparam int unsigned PriorStage = 6;
-  localparam int unsigned CapStage = 7;
-  localparam int unsigned GammaStage = 8;
+  localparam int unsigned ShiftSelectStage = 6;
+  localparam int unsigned PriorStage = 7;
+  localparam int unsigned CapStage = 8;
+  localparam int unsigned GammaStage = 9;
 
-  localparam int unsigned PriorMagWidth = LLR_W;
-  localparam int unsigned PriorProductWidth = PriorMagWidth + SA_W;
+  localparam int unsigned PriorMagWidth = LLR_W - 1;
+  localparam int unsigned PriorProductWidth = PriorMagWidth + SA_W + 1;
   localparam int unsigned PriorShiftedWidth = PriorProductWidth - SA_FRAC;
 
   localparam logic [PriorShiftedWidth-1:0] PriorCap = PriorShiftedWidth'(APRI_CAP);
@@ -46,8 +46,22 @@ module bhr_bmu
   // A-priori term
   logic [SA_W-1:0] prior_scale_q;
   logic signed [LLR_W-1:0] prior_llr;
-  logic [PriorMagWidth-1:0] prior_mag;
-  logic [PriorShiftedWidth-1:0] prior_shifted_d, prior_shifted_q;
+  logic prior_sign;
+  logic [PriorMagWidth-1:0] prior_complement;
+  logic [PriorProductWidth-1:0] prior_rows[PriorMagWidth+1];
+  logic [PriorProductWidth-1:0] prior_first_sum;
+  logic [PriorProductWidth-1:0] prior_first_carry;
+  logic [PriorProductWidth-1:0] prior_second_sum;
+  logic [PriorProductWidth-1:0] prior_second_carry;
+  logic [PriorProductWidth-1:0] prior_third_sum;
+  logic [PriorProductWidth-1:0] prior_third_carry;
+  logic [PriorProductWidth-1:0] prior_sum_d, prior_sum_q;
+  logic [PriorProductWidth-1:0] prior_carry_d, prior_carry_q;
+  // The fraction bits of the product are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PriorProductWidth-1:0] prior_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PriorShiftedWidth-1:0] prior_shifted;
   logic prior_positive_d, prior_positive_q;
   logic prior_negative_d, prior_negative_q;
   logic [GAMMA_W-1:0] prior_capped;
@@ -58,6 +72,15 @@ module bhr_bmu
   logic [GAMMA_W-1:0] capped_one_q;
   logic [GAMMA_W-1:0] capped_zero_q;
   logic signed [GAMMA_W:0] apri_d, apri_q;
+
+  // 3:2 compressor over whole rows
+  function automatic logic [2*PriorProductWidth-1:0] compress(logic [PriorProductWidth-1:0] first,
+                                                              logic [PriorProductWidth-1:0] second,
+                                                              logic [PriorProductWidth-1:0] third);
+    logic [PriorProductWidth-1:0] sum = first ^ second ^ third;
+    logic [PriorProductWidth-1:0] carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return {carry, sum};
+  endfunction
 
   // Shift the step fields along
   always_ff @(posedge clk_i) begin
@@ -74,22 +97,33 @@ module bhr_bmu
     prior_scale_q <= snap_i[parity_q[PriorScaleStage]].ctl.sa;
   end
 
-  // Scale the a-priori LLR by SA
+  // Reduce |lambda| x SA to a carry-save pair
+  // The complement of a negative LLR is |lambda| - 1, so one more row of SA completes the product.
   always_comb begin
     prior_llr = llr_q[PriorScaleStage+1];
-    prior_mag = $unsigned(prior_llr[LLR_W-1] ? -prior_llr : prior_llr);
-    prior_shifted_d = PriorShiftedWidth'((PriorProductWidth'(prior_mag) *
-                                          PriorProductWidth'(prior_scale_q)) >> SA_FRAC);
+    prior_sign = prior_llr[LLR_W-1];
+    prior_complement = prior_llr[PriorMagWidth-1:0] ^ {PriorMagWidth{prior_sign}};
+    for (int unsigned row = 0; row < PriorMagWidth; row++) begin
+      prior_rows[row] = prior_complement[row] ? PriorProductWidth'(prior_scale_q) << row : '0;
+    end
+    prior_rows[PriorMagWidth] = prior_sign ? PriorProductWidth'(prior_scale_q) : '0;
+    {prior_first_carry, prior_first_sum} = compress(prior_rows[0], prior_rows[1], prior_rows[2]);
+    {prior_second_carry, prior_second_sum} = compress(prior_rows[3], prior_rows[4], prior_rows[5]);
+    {prior_third_carry, prior_third_sum} =
+        compress(prior_first_sum, prior_first_carry, prior_second_sum);
+    {prior_carry_d, prior_sum_d} = compress(prior_third_sum, prior_third_carry, prior_second_carry);
     prior_positive_d = (prior_llr > 0);
     prior_negative_d = (prior_llr < 0);
   end
 
-  // Cap and steer to the half that disagrees with the sign
+  // Add the pair, cap, and steer to the half that disagrees with the sign
   always_comb begin
-    if (prior_shifted_q > PriorCap) begin
+    prior_product = prior_sum_q + prior_carry_q;
+    prior_shifted = prior_product[PriorProductWidth-1:SA_FRAC];
+    if (prior_shifted > PriorCap) begin
       prior_capped = GAMMA_W'(PriorCap);
     end else begin
-      prior_capped = GAMMA_W'(prior_shifted_q);
+      prior_capped = GAMMA_W'(prior_shifted);
     end
     prior_one_d  = prior_positive_q ? prior_capped : '0;
     prior_zero_d = prior_negative_q ? prior_capped : '0;
@@ -98,7 +132,8 @@ module bhr_bmu
   assign apri_d = $signed({1'b0, prior_one_late_q}) - $signed({1'b0, prior_zero_late_q});
 
   always_ff @(posedge clk_i) begin
-    prior_shifted_q   <= prior_shifted_d;
+    prior_sum_q       <= prior_sum_d;
+    prior_carry_q     <= prior_carry_d;
     prior_positive_q  <= prior_positive_d;
     prior_negative_q  <= prior_negative_d;
     prior_one_q       <= prior_one_d;

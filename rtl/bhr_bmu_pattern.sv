@@ -28,21 +28,81 @@ module bhr_bmu_pattern
 );
 
   // Widths that the operand ranges allow
-  localparam int unsigned LowWidth = NOISE_W / 2;
-  localparam int unsigned PartWidth = TAP_W + LowWidth;
-  localparam int unsigned PredictionWidth = TAP_W + NOISE_W;
   localparam int unsigned ErrorShift = TAP_FRAC + MEAN_FRAC - ERR_FRAC;
-  localparam int unsigned RoundedWidth = PredictionWidth - ErrorShift;
-  localparam int unsigned BaseShift = ERR_FRAC - MEAN_FRAC;
-  localparam int unsigned ErrorWidth = RoundedWidth + 1;
+  localparam int unsigned NoiseShift = TAP_FRAC;
+  localparam int unsigned SumWidth = TAP_W + NOISE_W;
+  localparam int unsigned ErrorWidth = SumWidth - ErrorShift;
   localparam int unsigned SquareWidth = 2 * ERR_MAG_W;
   localparam int unsigned ScaledWidth = SquareWidth + RM_W;
+  localparam int unsigned LowWidth = ScaledWidth / 2;
+  localparam int unsigned HighWidth = ScaledWidth - LowWidth;
   localparam int unsigned CostWidth = $clog2(COST_CAP + 1);
   localparam int unsigned CostSumWidth = CostWidth + 1;
 
+  // Largest noise magnitude that the sample and mean formats allow
+  localparam longint NoiseBound = (longint'(1) << (SAMPLE_W - 1 + MEAN_FRAC)) +
+      (longint'(1) << (MEAN_W - 1));
+  localparam longint ErrorRound = (longint'(1) << (ErrorShift - 1)) - 1;
+
+  // Partial product trees
+  localparam int unsigned ErrorRows = 2 * NOISE_W + 2;
+  localparam int unsigned SquareRows = ERR_MAG_W + 1;
+  localparam int unsigned ScaleRows = RM_W;
+  localparam int unsigned TreeRows = ErrorRows;
+  localparam int unsigned TreeWidth = ScaledWidth;
+
+  typedef logic [TreeRows-1:0][TreeWidth-1:0] tree_t;
+
+  // Levels of 3:2 compressors that take a number of rows down to two
+  function automatic int unsigned tree_levels(int unsigned rows);
+    int unsigned levels = 0;
+    while (rows > 2) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned ErrorLevels = tree_levels(ErrorRows);
+  localparam int unsigned SquareLevels = tree_levels(SquareRows);
+  localparam int unsigned ScaleLevels = tree_levels(ScaleRows);
+
+  // The sign-extension constants of the Baugh-Wooley rows, the sign flip of n0 and the rounding
+  localparam longint ProductOffset = (longint'(1) << (TAP_W - 1)) +
+      (longint'(1) << (NOISE_W - 1)) - (longint'(1) << (TAP_W + NOISE_W - 1));
+  localparam longint NoiseOffset = -(longint'(1) << (NOISE_W - 1 + NoiseShift));
+  localparam logic [SumWidth-1:0] ErrorOffset = SumWidth'(2 * ProductOffset + NoiseOffset +
+                                                         ErrorRound);
+
   localparam logic [ERR_MAG_W-1:0] MagnitudeMax = '1;
-  localparam logic signed [PredictionWidth-1:0] RoundHalf = PredictionWidth'(1 << (ErrorShift - 1));
   localparam logic [CostSumWidth-1:0] CostCap = CostSumWidth'(COST_CAP);
+
+  // One level of 3:2 compressors over every group of three rows
+  // Rows past the last used one are zero, so their compressors fold away and the used rows
+  // stay at the front.
+  function automatic tree_t compress(tree_t rows);
+    tree_t next = '0;
+    for (int unsigned group = 0; group < TreeRows / 3; group++) begin
+      next[2*group] = rows[3*group] ^ rows[3*group+1] ^ rows[3*group+2];
+      next[2*group+1] = ((rows[3*group] & rows[3*group+1]) | (rows[3*group] & rows[3*group+2]) |
+                         (rows[3*group+1] & rows[3*group+2])) << 1;
+    end
+    for (int unsigned rest = 0; rest < TreeRows % 3; rest++) begin
+      next[2*(TreeRows/3)+rest] = rows[3*(TreeRows/3)+rest];
+    end
+    return next;
+  endfunction
+
+  // Baugh-Wooley row of a tap times one bit of a noise
+  function automatic logic [TAP_W-1:0] product_row(
+      logic signed [TAP_W-1:0] tap, logic signed [NOISE_W-1:0] noise, int unsigned bit_index);
+    logic [TAP_W-1:0] row = tap & {TAP_W{noise[bit_index]}};
+    if (bit_index == NOISE_W - 1) begin
+      row = ~row;
+    end
+    row[TAP_W-1] = ~row[TAP_W-1];
+    return row;
+  endfunction
 
   // Coefficients, each taken one stage ahead of its use
   logic signed [MEAN_W-1:0] mean0;
@@ -54,35 +114,41 @@ module bhr_bmu_pattern
   logic [RS_W-1:0] shift_q;
   logic [LOG_W-1:0] log_term_q;
 
-  // Noise
+  // Noise, with the two older samples negated
   logic signed [NOISE_W-1:0] noise0_d, noise0_q;
-  logic signed [NOISE_W-1:0] noise1_d, noise1_q;
-  logic signed [NOISE_W-1:0] noise2_d, noise2_q;
+  logic signed [NOISE_W-1:0] negated1_d, negated1_q;
+  logic signed [NOISE_W-1:0] negated2_d, negated2_q;
 
-  // Tap products, in halves of the noise
-  logic signed [PartWidth-1:0] low1_d, low1_q;
-  logic signed [PartWidth-1:0] low2_d, low2_q;
-  logic signed [PartWidth-1:0] high1_d, high1_q;
-  logic signed [PartWidth-1:0] high2_d, high2_q;
-  logic signed [NOISE_W-1:0] current_q;
-
-  // Rounded prediction
-  // The low bits of the sum only produce the rounding carry.
+  // Error sum in carry-save form
+  // Compressors carry into bits above the used width, and the sum keeps only the rounding carry
+  // of its low bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PredictionWidth-1:0] prediction;
+  tree_t error_tree;
+  tree_t square_tree;
+  tree_t scale_tree;
+  logic [SumWidth-1:0] error_total;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [RoundedWidth-1:0] rounded_d, rounded_q;
-  logic signed [NOISE_W-1:0] centre_q;
+  logic [SumWidth-1:0] error_sum_d, error_sum_q;
+  logic [SumWidth-1:0] error_carry_d, error_carry_q;
+  logic signed [ErrorWidth-1:0] error_d, error_q;
 
-  // Error magnitude
-  logic signed [ErrorWidth-1:0] scaled_noise;
-  logic signed [ErrorWidth-1:0] error_up;
-  logic signed [ErrorWidth-1:0] error_down;
-  logic [ErrorWidth-1:0] error_size;
-  logic [ERR_MAG_W-1:0] magnitude_d, magnitude_q;
-
-  // Square and scale
+  // Magnitude and square
+  logic error_negative;
+  logic [ErrorWidth-2:0] complement;
+  logic saturated;
+  logic [ERR_MAG_W-1:0] magnitude;
+  logic increment;
+  logic [SquareWidth-1:0] square_sum_d, square_sum_q;
+  logic [SquareWidth-1:0] square_carry_d, square_carry_q;
   logic [SquareWidth-1:0] square_d, square_q;
+
+  // Scale, with the low half of its carry chain
+  logic [LowWidth:0] scaled_low;
+  logic [LowWidth-1:0] scaled_low_d, scaled_low_q;
+  logic scaled_low_carry_d, scaled_low_carry_q;
+  logic [HighWidth-1:0] scaled_high_sum_d, scaled_high_sum_q;
+  logic [HighWidth-1:0] scaled_high_carry_d, scaled_high_carry_q;
+  logic [HighWidth-1:0] scaled_high;
   logic [ScaledWidth-1:0] scaled_d, scaled_q;
 
   // Shift and cap
@@ -111,51 +177,90 @@ module bhr_bmu_pattern
   end
 
   // Noise of the three samples, zero before the sector
+  // The taps multiply -n1 and -n2, which come from the same subtraction turned round.
   always_comb begin
-    noise0_d = (NOISE_W'(y0_i) <<< MEAN_FRAC) - NOISE_W'(mean0);
-    noise1_d = '0;
-    noise2_d = '0;
+    noise0_d   = (NOISE_W'(y0_i) <<< MEAN_FRAC) - NOISE_W'(mean0);
+    negated1_d = '0;
+    negated2_d = '0;
     if (ctx1_i) begin
-      noise1_d = (NOISE_W'(y1_i) <<< MEAN_FRAC) - NOISE_W'(mean1);
+      negated1_d = NOISE_W'(mean1) - (NOISE_W'(y1_i) <<< MEAN_FRAC);
     end
     if (ctx2_i) begin
-      noise2_d = (NOISE_W'(y2_i) <<< MEAN_FRAC) - NOISE_W'(mean2);
+      negated2_d = NOISE_W'(mean2) - (NOISE_W'(y2_i) <<< MEAN_FRAC);
     end
   end
 
-  // Multiply the taps by the low and high halves of the noise
-  // Four short products end in short carry chains. Their sum is taken in the next stage.
+  // Reduce 1024 n0 - t1 n1 - t2 n2 + 63 to a carry-save pair
+  // Adding 63 before the floor shift gives 8 n0 - ((q + 64) >>> 7) exactly.
   always_comb begin
-    low1_d  = PartWidth'(tap1_q) * PartWidth'($signed({1'b0, noise1_q[LowWidth-1:0]}));
-    low2_d  = PartWidth'(tap2_q) * PartWidth'($signed({1'b0, noise2_q[LowWidth-1:0]}));
-    high1_d = PartWidth'(tap1_q) * PartWidth'($signed(noise1_q[NOISE_W-1:LowWidth]));
-    high2_d = PartWidth'(tap2_q) * PartWidth'($signed(noise2_q[NOISE_W-1:LowWidth]));
-  end
-
-  // Add the halves and round the prediction to the error's fraction
-  always_comb begin
-    prediction = (PredictionWidth'(high1_q) <<< LowWidth) + PredictionWidth'(low1_q) +
-        (PredictionWidth'(high2_q) <<< LowWidth) + PredictionWidth'(low2_q) + RoundHalf;
-    rounded_d = prediction[PredictionWidth-1:ErrorShift];
-  end
-
-  // Whiten and take the magnitude
-  // Both signs of the error come from their own difference, so no negation follows a carry chain.
-  always_comb begin
-    scaled_noise = ErrorWidth'(centre_q) <<< BaseShift;
-    error_up = scaled_noise - ErrorWidth'(rounded_q);
-    error_down = ErrorWidth'(rounded_q) - scaled_noise;
-    error_size = $unsigned(error_up[ErrorWidth-1] ? error_down : error_up);
-    if (|error_size[ErrorWidth-1:ERR_MAG_W]) begin
-      magnitude_d = MagnitudeMax;
-    end else begin
-      magnitude_d = error_size[ERR_MAG_W-1:0];
+    error_tree = '0;
+    error_tree[0] = TreeWidth'({~noise0_q[NOISE_W-1], noise0_q[NOISE_W-2:0]}) << NoiseShift;
+    error_tree[1] = TreeWidth'(ErrorOffset);
+    for (int unsigned row = 0; row < NOISE_W; row++) begin
+      error_tree[2+row] = TreeWidth'(product_row(tap1_q, negated1_q, row)) << row;
+      error_tree[2+NOISE_W+row] = TreeWidth'(product_row(tap2_q, negated2_q, row)) << row;
     end
+    for (int unsigned level = 0; level < ErrorLevels; level++) begin
+      error_tree = compress(error_tree);
+    end
+    error_sum_d   = error_tree[0][SumWidth-1:0];
+    error_carry_d = error_tree[1][SumWidth-1:0];
   end
 
-  // Square and scale by the reciprocal variance
-  assign square_d = SquareWidth'(magnitude_q) * SquareWidth'(magnitude_q);
-  assign scaled_d = ScaledWidth'(square_q) * ScaledWidth'(scale_q);
+  // Add the pair and drop the fraction below the error's
+  assign error_total = error_sum_q + error_carry_q;
+  assign error_d = error_total[SumWidth-1:ErrorShift];
+
+  // Saturate the magnitude and reduce its square to a carry-save pair
+  // The complement of a negative error is |e| - 1, so a last row of 2 (|e| - 1) + 1 completes the
+  // square and no increment follows the carry chain.
+  always_comb begin
+    error_negative = error_q[ErrorWidth-1];
+    complement = error_q[ErrorWidth-2:0] ^ {(ErrorWidth - 1) {error_negative}};
+    saturated = |complement[ErrorWidth-2:ERR_MAG_W] ||
+        (error_negative && &complement[ERR_MAG_W-1:0]);
+    magnitude = complement[ERR_MAG_W-1:0] | {ERR_MAG_W{saturated}};
+    increment = error_negative && !saturated;
+
+    square_tree = '0;
+    for (int unsigned row = 0; row < ERR_MAG_W; row++) begin
+      square_tree[row][2*row] = magnitude[row];
+      for (int unsigned column = row + 1; column < ERR_MAG_W; column++) begin
+        square_tree[row][row+column+1] = magnitude[row] && magnitude[column];
+      end
+    end
+    square_tree[ERR_MAG_W] = increment ? TreeWidth'({magnitude, 1'b1}) : '0;
+    for (int unsigned level = 0; level < SquareLevels; level++) begin
+      square_tree = compress(square_tree);
+    end
+    square_sum_d   = square_tree[0][SquareWidth-1:0];
+    square_carry_d = square_tree[1][SquareWidth-1:0];
+  end
+
+  // Add the pair of the square
+  assign square_d = square_sum_q + square_carry_q;
+
+  // Multiply by the reciprocal variance and add the low half
+  // Every row is positive and the product fits, so the pair adds up without a lost carry.
+  always_comb begin
+    scale_tree = '0;
+    for (int unsigned row = 0; row < RM_W; row++) begin
+      scale_tree[row] = scale_q[row] ? TreeWidth'(square_q) << row : '0;
+    end
+    for (int unsigned level = 0; level < ScaleLevels; level++) begin
+      scale_tree = compress(scale_tree);
+    end
+    scaled_low = (LowWidth + 1)'(scale_tree[0][LowWidth-1:0]) +
+        (LowWidth + 1)'(scale_tree[1][LowWidth-1:0]);
+    scaled_low_d = scaled_low[LowWidth-1:0];
+    scaled_low_carry_d = scaled_low[LowWidth];
+    scaled_high_sum_d = scale_tree[0][ScaledWidth-1:LowWidth];
+    scaled_high_carry_d = scale_tree[1][ScaledWidth-1:LowWidth];
+  end
+
+  // Add the high half with the registered carry
+  assign scaled_high = scaled_high_sum_q + scaled_high_carry_q + HighWidth'(scaled_low_carry_q);
+  assign scaled_d = {scaled_high, scaled_low_q};
 
   // Shift, decide the cap, and add the log term to the a-priori term
   always_comb begin
@@ -182,23 +287,24 @@ module bhr_bmu_pattern
 
   // Pipeline registers
   always_ff @(posedge clk_i) begin
-    noise0_q    <= noise0_d;
-    noise1_q    <= noise1_d;
-    noise2_q    <= noise2_d;
-    low1_q      <= low1_d;
-    low2_q      <= low2_d;
-    high1_q     <= high1_d;
-    high2_q     <= high2_d;
-    current_q   <= noise0_q;
-    rounded_q   <= rounded_d;
-    centre_q    <= current_q;
-    magnitude_q <= magnitude_d;
-    square_q    <= square_d;
-    scaled_q    <= scaled_d;
-    shifted_q   <= shifted_d;
-    capped_q    <= capped_d;
-    log_prior_q <= log_prior_d;
-    gamma_q     <= gamma_d;
+    noise0_q            <= noise0_d;
+    negated1_q          <= negated1_d;
+    negated2_q          <= negated2_d;
+    error_sum_q         <= error_sum_d;
+    error_carry_q       <= error_carry_d;
+    error_q             <= error_d;
+    square_sum_q        <= square_sum_d;
+    square_carry_q      <= square_carry_d;
+    square_q            <= square_d;
+    scaled_low_q        <= scaled_low_d;
+    scaled_low_carry_q  <= scaled_low_carry_d;
+    scaled_high_sum_q   <= scaled_high_sum_d;
+    scaled_high_carry_q <= scaled_high_carry_d;
+    scaled_q            <= scaled_d;
+    shifted_q           <= shifted_d;
+    capped_q            <= capped_d;
+    log_prior_q         <= log_prior_d;
+    gamma_q             <= gamma_d;
   end
 
   assign gamma_o = gamma_q;
@@ -218,6 +324,36 @@ module bhr_bmu_pattern
 
   assign settled = settle_q[BMU_LAT-1];
 
+  // Reference of each carry-save pair, from the operators
+  localparam longint SumLimit = longint'(1) << (SumWidth - 1);
+
+  longint error_reference;
+  longint magnitude_reference;
+  longint square_reference;
+  longint square_reference_q;
+  logic [RM_W-1:0] scale_reference_q;
+  logic error_fits;
+
+  assign error_reference = (longint'(noise0_q) <<< NoiseShift) +
+      longint'(tap1_q) * longint'(negated1_q) + longint'(tap2_q) * longint'(negated2_q) +
+      ErrorRound;
+  assign error_fits = error_reference >= -SumLimit && error_reference < SumLimit;
+  assign magnitude_reference = (error_q < 0) ? -longint'(error_q) : longint'(error_q);
+  assign square_reference = (magnitude_reference > longint'(MagnitudeMax)) ?
+      longint'(MagnitudeMax) ** 2 : magnitude_reference ** 2;
+
+  always_ff @(posedge clk_i) begin
+    square_reference_q <= longint'(square_q);
+    scale_reference_q  <= scale_q;
+  end
+
+  // Check each pair and the split carry chain against its reference
+  `BHR_ASSERT(a_error_fits, settled |-> error_fits)
+  `BHR_ASSERT(a_error_pair, settled |-> error_sum_d + error_carry_d == SumWidth'(error_reference))
+  `BHR_ASSERT(a_square_pair,
+              settled |-> longint'(square_sum_d) + longint'(square_carry_d) == square_reference)
+  `BHR_ASSERT(a_scaled, settled |-> longint'(scaled_d) == square_reference_q * scale_reference_q)
+
   // Reference of the last two stages: min(C, (s rm) >> rs + lterm), then zeroed or raised by a
   logic [CostSumWidth:0] reference_sum;
   logic [CostWidth-1:0] reference_cost_q;
@@ -236,20 +372,16 @@ module bhr_bmu_pattern
   // Check the split of min and add against the reference
   `BHR_ASSERT(a_gamma_reference, settled |-> gamma_d == reference_gamma)
   `BHR_ASSERT(a_capped_sum, settled |-> capped_i == GAMMA_W'(COST_CAP) + prior_late_i)
-  // Check the prediction sum against a wider one
-  logic signed [PredictionWidth+1:0] prediction_wide;
-
-  assign prediction_wide = (PredictionWidth + 2)'(high1_q) * (PredictionWidth + 2)'(1 << LowWidth) +
-      (PredictionWidth + 2)'(low1_q) + (PredictionWidth + 2)'(high2_q) *
-      (PredictionWidth + 2)'(1 << LowWidth) + (PredictionWidth + 2)'(low2_q) +
-      (PredictionWidth + 2)'(RoundHalf);
-
-  `BHR_ASSERT(a_prediction_fits, settled |-> prediction_wide == (PredictionWidth + 2)'(prediction))
 `endif
 
   // Check the narrowed widths
   `BHR_ASSERT_INIT(a_cost_width, COST_CAP < (1 << CostWidth))
   `BHR_ASSERT_INIT(a_log_width, (1 << LOG_W) - 1 <= COST_CAP)
   `BHR_ASSERT_INIT(a_error_shift, ErrorShift >= 1 && ErrorShift < TAP_FRAC && ERR_FRAC >= MEAN_FRAC)
+  `BHR_ASSERT_INIT(
+      a_sum_width,
+      (NoiseBound << NoiseShift) + (NoiseBound << TAP_W) + ErrorRound < (longint'(1) << (SumWidth - 1)))
+  `BHR_ASSERT_INIT(a_noise_width, NoiseBound <= (1 << (NOISE_W - 1)))
+  `BHR_ASSERT_INIT(a_tree_rows, SquareRows <= TreeRows && ScaleRows <= TreeRows)
 
 endmodule

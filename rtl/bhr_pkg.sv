@@ -87,7 +87,7 @@ package bhr_pkg;
 
   // Lane pipeline offsets from slot start, in cycles
   localparam int unsigned REC_LAT = 12;
-  localparam int unsigned BMU_LAT = 8;
+  localparam int unsigned BMU_LAT = 9;
   localparam int unsigned SLOT_CYCLES = 64;
   localparam int unsigned SLOT_SPAN = REC_LAT + SLOT_CYCLES + BMU_LAT;
 
