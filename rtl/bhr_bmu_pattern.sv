@@ -33,8 +33,10 @@ module bhr_bmu_pattern
   localparam int unsigned SumWidth = TAP_W + NOISE_W;
   localparam int unsigned ErrorWidth = SumWidth - ErrorShift;
   localparam int unsigned SquareWidth = 2 * ERR_MAG_W;
+  localparam int unsigned SquareHalf = SquareWidth / 2;
   localparam int unsigned ScaledWidth = SquareWidth + RM_W;
-  localparam int unsigned LowWidth = ScaledWidth / 2;
+  // The high half of the scaled sum has no tree before it, so it takes the two extra bits.
+  localparam int unsigned LowWidth = 16;
   localparam int unsigned HighWidth = ScaledWidth - LowWidth;
   localparam int unsigned CostWidth = $clog2(COST_CAP + 1);
   localparam int unsigned CostSumWidth = CostWidth + 1;
@@ -45,10 +47,12 @@ module bhr_bmu_pattern
   localparam longint ErrorRound = (longint'(1) << (ErrorShift - 1)) - 1;
 
   // Partial product trees
-  localparam int unsigned ErrorRows = 2 * NOISE_W + 2;
+  localparam int unsigned Digits = NOISE_W / 2;
+  localparam int unsigned RowWidth = TAP_W + 1;
+  localparam int unsigned ErrorRows = 2 * Digits + 4;
   localparam int unsigned SquareRows = ERR_MAG_W + 1;
   localparam int unsigned ScaleRows = RM_W;
-  localparam int unsigned TreeRows = ErrorRows;
+  localparam int unsigned TreeRows = (ErrorRows > SquareRows) ? ErrorRows : SquareRows;
   localparam int unsigned TreeWidth = ScaledWidth;
 
   typedef logic [TreeRows-1:0][TreeWidth-1:0] tree_t;
@@ -67,15 +71,15 @@ module bhr_bmu_pattern
   localparam int unsigned SquareLevels = tree_levels(SquareRows);
   localparam int unsigned ScaleLevels = tree_levels(ScaleRows);
 
-  // The sign-extension constants of the Baugh-Wooley rows, the sign flip of n0 and the rounding
-  localparam longint ProductOffset = (longint'(1) << (TAP_W - 1)) +
-      (longint'(1) << (NOISE_W - 1)) - (longint'(1) << (TAP_W + NOISE_W - 1));
+  // The sign-extension constants of the Booth rows, the sign flip of n0 and the rounding
+  localparam longint ProductOffset = -(longint'(1) << TAP_W) * (((longint'(1) << NOISE_W) - 1) / 3);
   localparam longint NoiseOffset = -(longint'(1) << (NOISE_W - 1 + NoiseShift));
   localparam logic [SumWidth-1:0] ErrorOffset = SumWidth'(2 * ProductOffset + NoiseOffset +
                                                          ErrorRound);
 
   localparam logic [ERR_MAG_W-1:0] MagnitudeMax = '1;
   localparam logic [CostSumWidth-1:0] CostCap = CostSumWidth'(COST_CAP);
+  localparam logic [ScaledWidth-1:0] ScaledMask = {ScaledWidth{1'b1}} << CostWidth;
 
   // One level of 3:2 compressors over every group of three rows
   // Rows past the last used one are zero, so their compressors fold away and the used rows
@@ -93,14 +97,17 @@ module bhr_bmu_pattern
     return next;
   endfunction
 
-  // Baugh-Wooley row of a tap times one bit of a noise
-  function automatic logic [TAP_W-1:0] product_row(
-      logic signed [TAP_W-1:0] tap, logic signed [NOISE_W-1:0] noise, int unsigned bit_index);
-    logic [TAP_W-1:0] row = tap & {TAP_W{noise[bit_index]}};
-    if (bit_index == NOISE_W - 1) begin
-      row = ~row;
-    end
-    row[TAP_W-1] = ~row[TAP_W-1];
+  // Radix-4 Booth row of a tap times one digit of a noise
+  // A negative digit inverts the row and leaves its +1 to a bit of the next row. The top bit is
+  // flipped, and the constant of the flip replaces the sign extension.
+  function automatic logic [RowWidth-1:0] booth_row(logic signed [TAP_W-1:0] tap,
+                                                    logic [2:0] digit);
+    logic one = digit[1] ^ digit[0];
+    logic two = (digit[2] && !digit[1] && !digit[0]) || (!digit[2] && digit[1] && digit[0]);
+    logic [RowWidth-1:0] row = ({RowWidth{one}} & {tap[TAP_W-1], tap}) |
+        ({RowWidth{two}} & {tap, 1'b0});
+    row = row ^ {RowWidth{digit[2]}};
+    row[RowWidth-1] = ~row[RowWidth-1];
     return row;
   endfunction
 
@@ -118,6 +125,8 @@ module bhr_bmu_pattern
   logic signed [NOISE_W-1:0] noise0_d, noise0_q;
   logic signed [NOISE_W-1:0] negated1_d, negated1_q;
   logic signed [NOISE_W-1:0] negated2_d, negated2_q;
+  logic [NOISE_W:0] negated1;
+  logic [NOISE_W:0] negated2;
 
   // Error sum in carry-save form
   // Compressors carry into bits above the used width, and the sum keeps only the rounding carry
@@ -140,6 +149,9 @@ module bhr_bmu_pattern
   logic increment;
   logic [SquareWidth-1:0] square_sum_d, square_sum_q;
   logic [SquareWidth-1:0] square_carry_d, square_carry_q;
+  logic [SquareHalf:0] square_low;
+  logic [SquareWidth-SquareHalf-1:0] square_high;
+  logic [SquareWidth-SquareHalf-1:0] square_high_up;
   logic [SquareWidth-1:0] square_d, square_q;
 
   // Scale, with the low half of its carry chain
@@ -152,7 +164,6 @@ module bhr_bmu_pattern
   logic [ScaledWidth-1:0] scaled_d, scaled_q;
 
   // Shift and cap
-  logic [ScaledWidth-1:0] shifted;
   logic shift_overflow;
   logic [CostSumWidth-1:0] cost_sum;
   logic [CostWidth-1:0] shifted_d, shifted_q;
@@ -193,13 +204,21 @@ module bhr_bmu_pattern
   // Reduce 1024 n0 - t1 n1 - t2 n2 + 63 to a carry-save pair
   // Adding 63 before the floor shift gives 8 n0 - ((q + 64) >>> 7) exactly.
   always_comb begin
+    negated1   = {negated1_q, 1'b0};
+    negated2   = {negated2_q, 1'b0};
     error_tree = '0;
-    error_tree[0] = TreeWidth'({~noise0_q[NOISE_W-1], noise0_q[NOISE_W-2:0]}) << NoiseShift;
-    error_tree[1] = TreeWidth'(ErrorOffset);
-    for (int unsigned row = 0; row < NOISE_W; row++) begin
-      error_tree[2+row] = TreeWidth'(product_row(tap1_q, negated1_q, row)) << row;
-      error_tree[2+NOISE_W+row] = TreeWidth'(product_row(tap2_q, negated2_q, row)) << row;
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      error_tree[2*digit]   = TreeWidth'(booth_row(tap1_q, negated1[2*digit+:3])) << (2 * digit);
+      error_tree[2*digit+1] = TreeWidth'(booth_row(tap2_q, negated2[2*digit+:3])) << (2 * digit);
     end
+    for (int unsigned digit = 1; digit < Digits; digit++) begin
+      error_tree[2*digit][2*digit-2]   = negated1[2*digit];
+      error_tree[2*digit+1][2*digit-2] = negated2[2*digit];
+    end
+    error_tree[2*Digits] = TreeWidth'({~noise0_q[NOISE_W-1], noise0_q[NOISE_W-2:0]}) << NoiseShift;
+    error_tree[2*Digits+1] = TreeWidth'(ErrorOffset);
+    error_tree[2*Digits+2][2*Digits-2] = negated1[2*Digits];
+    error_tree[2*Digits+3][2*Digits-2] = negated2[2*Digits];
     for (int unsigned level = 0; level < ErrorLevels; level++) begin
       error_tree = compress(error_tree);
     end
@@ -237,8 +256,17 @@ module bhr_bmu_pattern
     square_carry_d = square_tree[1][SquareWidth-1:0];
   end
 
-  // Add the pair of the square
-  assign square_d = square_sum_q + square_carry_q;
+  // Add the pair of the square, with both sums of the high half ready for the low carry
+  // A single chain over all 26 bits leaves too little of the period for the wires of the full
+  // design.
+  always_comb begin
+    square_low = (SquareHalf + 1)'(square_sum_q[SquareHalf-1:0]) +
+        (SquareHalf + 1)'(square_carry_q[SquareHalf-1:0]);
+    square_high = square_sum_q[SquareWidth-1:SquareHalf] + square_carry_q[SquareWidth-1:SquareHalf];
+    square_high_up = square_sum_q[SquareWidth-1:SquareHalf] +
+        square_carry_q[SquareWidth-1:SquareHalf] + 1'b1;
+    square_d = {square_low[SquareHalf] ? square_high_up : square_high, square_low[SquareHalf-1:0]};
+  end
 
   // Multiply by the reciprocal variance and add the low half
   // Every row is positive and the product fits, so the pair adds up without a lost carry.
@@ -264,9 +292,9 @@ module bhr_bmu_pattern
 
   // Shift, decide the cap, and add the log term to the a-priori term
   always_comb begin
-    shifted = scaled_q >> shift_q;
-    shift_overflow = |shifted[ScaledWidth-1:CostWidth];
-    shifted_d = shifted[CostWidth-1:0];
+    // Find the overflow with a mask, so that the shifter only has to form the low bits
+    shift_overflow = |(scaled_q & (ScaledMask << shift_q));
+    shifted_d = CostWidth'(scaled_q >> shift_q);
     cost_sum = CostSumWidth'(shifted_d) + CostSumWidth'(log_term_q);
     capped_d = shift_overflow || (cost_sum > CostCap);
     log_prior_d = GAMMA_W'(log_term_q) + prior_i;
@@ -383,5 +411,6 @@ module bhr_bmu_pattern
       (NoiseBound << NoiseShift) + (NoiseBound << TAP_W) + ErrorRound < (longint'(1) << (SumWidth - 1)))
   `BHR_ASSERT_INIT(a_noise_width, NoiseBound <= (1 << (NOISE_W - 1)))
   `BHR_ASSERT_INIT(a_tree_rows, SquareRows <= TreeRows && ScaleRows <= TreeRows)
+  `BHR_ASSERT_INIT(a_digits, NOISE_W % 2 == 0)
 
 endmodule
