@@ -136,11 +136,11 @@ A path belongs to the unit in which it ends. Cells and area count every place of
    * - BMU
      - ``bhr_bmu``
      - 8
-     - 533,648
-     - 76,527
-     - -219.4
-     - 35
-     - ``u_pattern/scale_q`` to ``u_pattern/scaled_q`` (times rm)
+     - 621,644
+     - 87,737
+     - +97.4
+     - 20
+     - ``u_pattern/error_q`` to ``u_pattern/square_sum_q`` (rows of the square)
    * - Lane ACS
      - ``bhr_lane_acs``
      - 8
@@ -198,7 +198,7 @@ A path belongs to the unit in which it ends. Cells and area count every place of
      - 17
      - ``u_access/req_q`` to ``dirty_q``
 
-Levels count the cells of the path after the launching register, buffers included. The synthesizer builds most of these sums as chains of full adders. The remaining BMU paths are each a single product of at most 26 by 8 bits (the square times the reciprocal), 13 by 13 bits (the square) or 12 by 7 bits (a half tap product), which a faster carry network would fit into the period.
+Levels count the cells of the path after the launching register, buffers included. The synthesizer builds most of these sums as chains of full adders. Every BMU product therefore takes two stages, a tree of 3:2 compressors that ends in a carry-save pair and then the carry chain of the pair, as *Branch metric unit*, section *Pipeline* describes. The BMU row was measured by ``make synth`` after that change, which took the BMU from 533,648 cells and -219.4 ps to the figures above. Alone with 16 pattern units (``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS= SYNTH_DIR=build/synth/bmu16``) it has 39,580 cells and a worst slack of +224.8 ps.
 
 Failing ends
 ~~~~~~~~~~~~
@@ -212,21 +212,6 @@ Failing ends
    * - Register (in every place)
      - Slack (ps)
      - Ends
-   * - ``u_pattern/scaled_q`` (times rm)
-     - -219.4
-     - 2,488
-   * - ``u_pattern/low2_q`` (tap 2 product)
-     - -170.6
-     - 712
-   * - ``u_pattern/square_q``
-     - -168.3
-     - 840
-   * - ``u_pattern/low1_q`` (tap 1 product)
-     - -145.3
-     - 696
-   * - ``u_pattern/high2_q``
-     - -90.6
-     - 88
    * - ``u_acs/metric_q``
      - -63.2
      - 104
@@ -236,9 +221,6 @@ Failing ends
    * - ``u_csr/u_dropped_status_count/count_q``
      - -40.1
      - 23
-   * - ``u_pattern/high1_q``
-     - -36.4
-     - 88
 
 Layout at closure
 -----------------
@@ -259,8 +241,8 @@ The layout flow is limited to 40,000 cells a block, so the whole design (640,680
      - Holds the two sample stores (4 macros)
    * - ``bhr_bmu``
      - ``PATTERNS=16``
-     - 34,002
-     - Measured by ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``. A full BMU is about 66,700 cells.
+     - 39,580
+     - Measured by ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``. A full BMU is about 77,700 cells.
    * - ``bhr_lane_acs``
      - whole
      - about 3,500
