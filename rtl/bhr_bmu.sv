@@ -217,6 +217,7 @@ module bhr_bmu
 
   `BHR_ASSERT_INIT(a_latency, GammaStage == BMU_LAT && CapStage + 1 == GammaStage)
   `BHR_ASSERT_INIT(a_prior_stage, PriorStage + 1 == CapStage)
+  `BHR_ASSERT_INIT(a_prior_rows, PriorMagWidth + 1 == 6)
   `BHR_ASSERT_INIT(a_patterns, PATTERNS >= 1 && PATTERNS <= NPAT)
   `BHR_ASSERT_INIT(a_gamma_width, COST_CAP + APRI_CAP < (1 << GAMMA_W))
   `BHR_ASSERT_KNOWN(a_parity_known, parity_i)

@@ -159,8 +159,8 @@ Assertions
      - Stage 9 of every pattern equals a reference that forms min(C, x + l) in stage 8 and adds a, or 0 on flat steps, in stage 9
    * - ``a_capped_sum``
      - The shared C + a matches the a-priori term it goes with
-   * - ``a_latency``, ``a_prior_stage``, ``a_patterns``, ``a_gamma_width``, ``a_cost_width``, ``a_log_width``, ``a_error_shift``, ``a_sum_width``, ``a_noise_width``, ``a_tree_rows``, ``a_digits``
-     - Elaboration checks of the stage count against ``BMU_LAT``, of ``PATTERNS``, of the cost widths, of the error fraction and sum width, and of the compressor trees
+   * - ``a_latency``, ``a_prior_stage``, ``a_prior_rows``, ``a_patterns``, ``a_gamma_width``, ``a_cost_width``, ``a_log_width``, ``a_error_shift``, ``a_sum_width``, ``a_noise_width``, ``a_tree_rows``, ``a_digits``
+     - Elaboration checks of the stage count against ``BMU_LAT``, of ``PATTERNS``, of the cost widths, of the error fraction and sum width, and of the rows of the compressor trees
 
 Timing and size
 ---------------
