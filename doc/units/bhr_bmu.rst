@@ -118,8 +118,8 @@ The widths follow the true operand ranges rather than the full products of the p
 
 * The noise lies in -1535 to 1532 and fits 12 bits. The taps multiply -n1 and -n2, which come from the same subtraction with its operands swapped, so no negation is needed later.
 * Stage 2 sums X = 1024 n0 + t1 (-n1) + t2 (-n2) + 63. Because 1024 n0 is a multiple of 128, X >>> 7 equals 8 n0 - ((q + 64) >>> 7), which is the error e of the specification. \|X\| is at most 7,859,263, so X fits 24 bits and e fits 17 bits.
-* Each tap product has six radix-4 Booth rows of 13 bits, one for every digit of the negated noise. A negative digit inverts its row, and the missing +1 is a bit of the next row (of a row of its own for the last digit). The top bit of every row is inverted, and the constants that this leaves, together with those of n0 and the 63, form one constant row. The 16 rows take six levels of compressors.
-* When e is negative its complement is \|e\| - 1. E saturates at 8191 when the complement reaches 8191 for a negative e, or when e exceeds 8191. The square uses every cross product of E once, doubled, which gives 13 rows, and a 14th row of 2E + 1 completes (E + 1) squared when e is negative and not saturated. No increment or negation follows a carry chain.
+* Each tap product has six radix-4 Booth rows of 13 bits, one for every digit of the negated noise. A negative digit inverts its row, and the missing +1 is a bit of the next row (of a row of its own for the last digit). The top bit of every row is inverted, as is the sign bit of the row of n0, and the constants that this leaves form one constant row together with the 63. The 16 rows take six levels of compressors.
+* When e is negative its complement m is \|e\| - 1, and m equals e otherwise. E saturates at 8191 when m reaches 8191 for a negative e, or when e exceeds 8191. The square is formed from the low 13 bits of m, forced to all ones on saturation. It uses every cross product once, doubled, which gives 13 rows, and a 14th row of 2m + 1 completes (m + 1) squared when e is negative and not saturated. No increment or negation follows a carry chain.
 * s x rm has eight rows of s and fits 34 bits. Every row is positive, so the pair adds up to the product without a lost carry. After the shift by rs, any bit at or above bit 11 means the cost is capped, because C is 2047. The cap is found by masking s x rm above bit 11 + rs, so the shifter only forms the low 11 bits.
 * The a-priori product uses the complement of a negative lambda in the same way, with a sixth row of SA. \|lambda\| x SA is at most 32 x 4095 and fits 17 bits before the shift by four.
 
@@ -178,5 +178,9 @@ The unit takes one record every cycle and has a fixed latency of 9 cycles. The t
      - +224.8 ps (stage 6, the rows of s x rm and the low half of their sum)
    * - Worst setup slack of every other stage
      - at least +227 ps
+   * - Cells of the eight instances in the full design (``make synth``)
+     - 621,644
+   * - Worst setup slack in the full design (``make synth``)
+     - +97.4 ps (stage 4, the magnitude and the rows of its square)
 
-Each stage keeps over 200 ps of the period, because the synthesis figures of the full design move by about 100 ps between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.
+Each stage keeps over 200 ps of the period in the unit alone, because the full design times longer wires and its figures move by 100 ps or more between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.
