@@ -8,3 +8,7 @@ UNIT_TESTS := \
   lane_back_to_back:tb_lane:+profile=back_to_back,+lane=0,+seed=203 \
   lane_corners:tb_lane:+profile=corners,+lane=1,+seed=204 \
   lane_reset:tb_lane:+profile=reset,+lane=0,+seed=205
+UNIT_TESTS += \
+  rls_random:tb_rls:+profile=random,+seed=301,+cycles=100000 \
+  rls_runs:tb_rls:+profile=runs,+seed=302,+cycles=60000 \
+  rls_reset:tb_rls:+profile=reset,+seed=303,+cycles=100000
