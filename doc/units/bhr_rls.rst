@@ -189,4 +189,4 @@ Each test prints its progress and the count of every corner, fails when a requir
 Synthesis
 ---------
 
-You can synthesize the unit alone with ``make synth TOP=bhr_rls SYNTH_UNITS= SYNTH_DIR=build/synth/rls``. With the arithmetic replaced by a delay line of the same latency, which makes the figures those of the control paths, the unit met the 1.667 ns period at the slow corner with 384 ps of slack (17,400 cells, 8,060 of them registers, nearly all in the delay line). The worst path runs from ``owner_i`` through the owner compare to ``src_read_o``, with 30% of the period taken at each port.
+You can synthesize the unit alone with ``make synth TOP=bhr_rls SYNTH_UNITS= SYNTH_DIR=build/synth/rls``. The unit met the 1.667 ns period at the slow corner with 384 ps of slack (17,400 cells, 8,060 of them registers). These figures were taken while ``bhr_rls_math`` still carried the source entry through its stages unchanged, so they describe the control paths, and nearly all of the registers are that delay line. The worst path runs from ``owner_i`` through the owner compare to ``src_read_o``, with 30% of the period taken at each port.
