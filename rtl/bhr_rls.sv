@@ -35,6 +35,8 @@ module bhr_rls
 );
 
   localparam int unsigned SideW = PAT_W + TAG_W;
+  localparam logic [FORGET_K_W-1:0] ForgetKMin = FORGET_K_W'(FORGET_K_MIN);
+  localparam logic [FORGET_K_W-1:0] ForgetKMax = FORGET_K_W'(FORGET_K_MAX);
 
   // Chosen candidate, issue check cycle
   logic pick_valid;
@@ -180,9 +182,8 @@ module bhr_rls
   `BHR_ASSERT(MathFed_A, issue_valid |=> upd_valid)
   `BHR_ASSERT(MathFedByIssue_A, upd_valid |-> $past(issue_valid))
   `BHR_ASSERT(IssueKnown_A, issue_valid |-> !$isunknown({issue_pattern, issue_tag, issue_samples}))
-  `BHR_ASSERT(
-      IssueClampedK_A,
-      issue_valid |-> issue_forget_k >= FORGET_K_W'(FORGET_K_MIN) && issue_forget_k <= FORGET_K_W'(FORGET_K_MAX))
+  `BHR_ASSERT(IssueClampedK_A,
+              issue_valid |-> issue_forget_k >= ForgetKMin && issue_forget_k <= ForgetKMax)
   `BHR_ASSERT(EndTiming_A,
               cand_valid_i && cand_i.last |-> ##SECTOR_END_LAT end_valid_o && end_tag_o == $past
               (cand_i.tag, SECTOR_END_LAT))
@@ -218,9 +219,12 @@ module bhr_rls
   end
 
   `BHR_ASSERT(WriteBackTiming_A, wb_valid_o == issued_q[ADAPT_WB_LAT-1])
-  `BHR_ASSERT(
-      WriteBackSide_A,
-      wb_valid_o |-> wb_pattern_o == issued_pattern_q[ADAPT_WB_LAT-1] && wb_tag_o == issued_tag_q[ADAPT_WB_LAT-1])
+  logic [PAT_W-1:0] due_pattern;
+  logic [TAG_W-1:0] due_tag;
+  assign due_pattern = issued_pattern_q[ADAPT_WB_LAT-1];
+  assign due_tag = issued_tag_q[ADAPT_WB_LAT-1];
+
+  `BHR_ASSERT(WriteBackSide_A, wb_valid_o |-> wb_pattern_o == due_pattern && wb_tag_o == due_tag)
 
   // Count updates between issue and write-back, apart from the hazard timers
   logic [1:0] pending_q[NPAT];

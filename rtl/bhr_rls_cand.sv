@@ -23,7 +23,7 @@ module bhr_rls_cand
   localparam logic [RUN_W-1:0] RunMax = '1;
   // Bits k-4-MARGIN to k must be clear, so the run ending at bit k must reach MARGIN + 5.
   localparam int unsigned RunNeeded = History + 1;
-  localparam int unsigned Beats = 2;
+  localparam int unsigned BeatBits = 2;
   localparam logic [1:0] FullContext = 2'd2;
 
   // Registered transfer and sector controls
@@ -44,20 +44,20 @@ module bhr_rls_cand
   logic [1:0] context_d;
 
   // Per-bit terms of the registered transfer
-  bhr_llr_t beat_bit[Beats];
-  logic [Beats-1:0] bit_value;
-  logic [Beats-1:0] confident;
+  bhr_llr_t beat_bit[BeatBits];
+  logic [BeatBits-1:0] bit_value;
+  logic [BeatBits-1:0] confident;
   logic [RUN_W-1:0] run_before;
-  logic [RUN_W-1:0] run_at[Beats];
+  logic [RUN_W-1:0] run_at[BeatBits];
   logic [RUN_W-1:0] run_needed;
   logic [1:0] context_before;
   logic enabled;
-  logic [PAT_W-1:0] pattern[Beats];
-  logic [PAT_W-1:0] confident_pattern[Beats];
-  logic signed [2:0][SAMPLE_W-1:0] samples[Beats];
-  logic [Beats-1:0] clear_behind;
-  logic [Beats-1:0] clear_ahead;
-  logic [Beats-1:0] eligible;
+  logic [PAT_W-1:0] pattern[BeatBits];
+  logic [PAT_W-1:0] confident_pattern[BeatBits];
+  logic signed [2:0][SAMPLE_W-1:0] samples[BeatBits];
+  logic [BeatBits-1:0] clear_behind;
+  logic [BeatBits-1:0] clear_ahead;
+  logic [BeatBits-1:0] eligible;
 
   // Chosen candidate
   logic pick_valid_q;
@@ -105,7 +105,7 @@ module bhr_rls_cand
   assign beat_bit[1] = rec_q.bit1;
 
   always_comb begin
-    for (int unsigned index = 0; index < Beats; index++) begin
+    for (int unsigned index = 0; index < BeatBits; index++) begin
       bit_value[index] = rec_q.training ? beat_bit[index].known : beat_bit[index].dec;
       confident[index] = beat_bit[index].appmag >= sector_cfg_q.threshold;
     end
@@ -118,7 +118,7 @@ module bhr_rls_cand
   always_comb begin
     logic [RUN_W-1:0] previous;
     previous = run_before;
-    for (int unsigned index = 0; index < Beats; index++) begin
+    for (int unsigned index = 0; index < BeatBits; index++) begin
       if (beat_bit[index].erase) begin
         run_at[index] = '0;
       end else if (previous == RunMax) begin
@@ -130,7 +130,7 @@ module bhr_rls_cand
     end
   end
 
-  assign run_d = run_at[Beats-1];
+  assign run_d = run_at[BeatBits-1];
   assign run_needed = RUN_W'(sector_cfg_q.margin) + RUN_W'(RunNeeded);
   assign context_d = (context_before == FullContext) ? FullContext : context_before + 1'b1;
 
@@ -146,7 +146,7 @@ module bhr_rls_cand
   assign enabled = rec_q.training ? sector_cfg_q.train_en : sector_cfg_q.dd_en;
 
   always_comb begin
-    for (int unsigned index = 0; index < Beats; index++) begin
+    for (int unsigned index = 0; index < BeatBits; index++) begin
       clear_behind[index] = run_at[index] >= run_needed;
       clear_ahead[index] = beat_bit[index].gap > DIST_W'(sector_cfg_q.margin);
       eligible[index] = rec_valid_q && enabled && context_before == FullContext &&
@@ -198,6 +198,7 @@ module bhr_rls_cand
   assign pick_samples_o = pick_samples_q;
   assign pick_cfg_o = pick_cfg_q;
 
+`ifndef SYNTHESIS
   // Check the record stream
   logic in_sector_q;
   logic [TAG_W-1:0] sector_tag_q;
@@ -221,18 +222,24 @@ module bhr_rls_cand
   `BHR_ASSERT(CandKnown_A, cand_valid_i |-> !$isunknown(cand_i))
   `BHR_ASSERT(CfgKnown_A, cand_valid_i && cand_i.first |-> !$isunknown(cfg_i))
   `BHR_ASSERT(FirstOpensSector_A, cand_valid_i |-> cand_i.first == !in_sector_q)
-  `BHR_ASSERT(
-      SectorFieldsHeld_A,
-      cand_valid_i && !cand_i.first |-> cand_i.tag == sector_tag_q && cand_i.training == sector_training_q)
-  `BHR_ASSERT(
-      GapInRange_A,
-      cand_valid_i |-> cand_i.bit0.gap <= DIST_W'(DIST_SAT) && cand_i.bit1.gap <= DIST_W'(DIST_SAT) && cand_i.bit0.gap != '0 && cand_i.bit1.gap != '0)
-  `BHR_ASSERT(
-      GapSteps_A,
-      cand_valid_i |-> cand_i.bit0.gap == (cand_i.bit1.erase ? DIST_W'(1) : (cand_i.bit1.gap == DIST_W'(DIST_SAT)) ? DIST_W'(DIST_SAT) : cand_i.bit1.gap + 1'b1))
-  `BHR_ASSERT(
-      ClampedK_A,
-      rec_valid_q |-> sector_cfg_q.forget_k >= FORGET_K_W'(FORGET_K_MIN) && sector_cfg_q.forget_k <= FORGET_K_W'(FORGET_K_MAX))
+  // Derive the record rules
+  logic same_sector;
+  logic gap_in_range;
+  logic [DIST_W-1:0] gap_of_bit0;
+  logic forget_k_in_range;
+
+  assign same_sector = cand_i.tag == sector_tag_q && cand_i.training == sector_training_q;
+  assign gap_in_range = cand_i.bit0.gap <= DIST_W'(DIST_SAT) &&
+      cand_i.bit1.gap <= DIST_W'(DIST_SAT) && cand_i.bit0.gap != '0 && cand_i.bit1.gap != '0;
+  assign gap_of_bit0 = cand_i.bit1.erase ? DIST_W'(1) :
+      (cand_i.bit1.gap == DIST_W'(DIST_SAT)) ? DIST_W'(DIST_SAT) : cand_i.bit1.gap + 1'b1;
+  assign forget_k_in_range = sector_cfg_q.forget_k >= FORGET_K_W'(FORGET_K_MIN) &&
+      sector_cfg_q.forget_k <= FORGET_K_W'(FORGET_K_MAX);
+
+  `BHR_ASSERT(SectorFieldsHeld_A, cand_valid_i && !cand_i.first |-> same_sector)
+  `BHR_ASSERT(GapInRange_A, cand_valid_i |-> gap_in_range)
+  `BHR_ASSERT(GapSteps_A, cand_valid_i |-> cand_i.bit0.gap == gap_of_bit0)
+  `BHR_ASSERT(ClampedK_A, rec_valid_q |-> forget_k_in_range)
   `BHR_ASSERT_KNOWN(PickKnown_A, pick_valid_o)
   `BHR_ASSERT(PickPayloadKnown_A, pick_valid_o |-> !$isunknown({pick_pattern_o, pick_tag_o,
                                                                 pick_samples_o}))
@@ -252,13 +259,15 @@ module bhr_rls_cand
   `BHR_COVER(SecondBitChosen_C, !eligible[0] && eligible[1])
   `BHR_COVER(MarginMaxNoErasure_C,
              eligible[0] && sector_cfg_q.margin == '1 && beat_bit[0].gap == DIST_W'(DIST_SAT))
-  `BHR_COVER(
-      ErasureAtMarginAhead_C,
-      rule_base && clear_behind[0] && beat_bit[0].gap == DIST_W'(sector_cfg_q.margin) && sector_cfg_q.margin != '0)
+  logic gap_at_margin;
+  assign gap_at_margin = beat_bit[0].gap == DIST_W'(sector_cfg_q.margin);
+
+  `BHR_COVER(ErasureAtMarginAhead_C,
+             rule_base && clear_behind[0] && gap_at_margin && sector_cfg_q.margin != '0)
   `BHR_COVER(ErasureAtMarginBehind_C,
              rule_base && run_at[0] == run_needed - 1'b1 && sector_cfg_q.margin != '0)
-  `BHR_COVER(
-      ErasureMarginMaxAhead_C,
-      rule_base && sector_cfg_q.margin == '1 && beat_bit[0].gap == DIST_W'(sector_cfg_q.margin))
+  `BHR_COVER(ErasureMarginMaxAhead_C, rule_base && sector_cfg_q.margin == '1 && gap_at_margin)
+
+`endif
 
 endmodule

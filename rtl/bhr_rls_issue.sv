@@ -191,14 +191,16 @@ module bhr_rls_issue
   assign ev_pattern_o = ev_pattern_q;
 
   // Check the issue rules
+  bhr_owner_t pick_owner;
+  assign pick_owner = owner_i[pick_pattern_i];
+
   `BHR_ASSERT_KNOWN(HoldKnown_A, hold_i)
   `BHR_ASSERT(EntryStateKnown_A, pick_valid_i |-> !$isunknown({select_i[pick_pattern_i],
                                                                dirty_i[pick_pattern_i],
                                                                owner_i[pick_pattern_i]}))
   `BHR_ASSERT(NoIssueOnHold_A, issue |-> !hold_i)
-  `BHR_ASSERT(
-      NoIssueForeign_A,
-      issue |-> !dirty_i[pick_pattern_i] || !owner_i[pick_pattern_i].fw && owner_i[pick_pattern_i].tag == pick_tag_i)
+  `BHR_ASSERT(NoIssueForeign_A,
+              issue |-> !dirty_i[pick_pattern_i] || !pick_owner.fw && pick_owner.tag == pick_tag_i)
   `BHR_ASSERT(OneOutcome_A, $onehot0({issue, skip_hold, skip_busy, skip_owner}))
   `BHR_ASSERT(EveryCandidateDecided_A,
               pick_valid_i |-> issue || skip_hold || skip_busy || skip_owner)
