@@ -912,7 +912,8 @@ package rls_tb_pkg;
     function void finish();
       rls_corner_e required[$];
       if (in_reset) report("the run ended in reset");
-      if (checks.size() + events.size() + updates.size() + writebacks.size() + ends.size() > 0) begin
+      if (checks.size() + events.size() + updates.size() + writebacks.size() +
+          ends.size() > 0) begin
         report("expected outputs never came");
       end
       case (profile_name)
