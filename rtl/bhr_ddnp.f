@@ -20,6 +20,10 @@ rtl/bhr_coef_init.sv
 rtl/bhr_coef_access.sv
 rtl/bhr_coef_status.sv
 rtl/bhr_coef.sv
+rtl/bhr_csr_adder.sv
 rtl/bhr_csr_counter.sv
+rtl/bhr_csr_stats.sv
+rtl/bhr_csr_divider.sv
+rtl/bhr_csr_quality.sv
 rtl/bhr_csr.sv
 rtl/bhr_ddnp.sv

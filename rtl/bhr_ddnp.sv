@@ -52,12 +52,9 @@ module bhr_ddnp
   bhr_llr_t                       llr            [2];
   logic          [           1:0] buf_release;
 
-  // Candidate records for adaptation
-  // verilator lint_off UNUSEDSIGNAL
-  // Adaptation, which consumes them, is not built yet.
+  // Candidate records for adaptation and sector quality
   logic                           cand_valid;
   bhr_cand_t                      cand;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Snapshots
   logic                           snap_load;
@@ -82,6 +79,22 @@ module bhr_ddnp
   bhr_in_ev_t                     in_ev;
   bhr_coef_ev_t                   coef_ev;
   bhr_status_t                    status;
+
+  // Adaptation controls, events and state
+  // verilator lint_off UNUSEDSIGNAL
+  // The adaptation unit, which takes the controls, and the pending input of the bank are not
+  // built yet.
+  bhr_rls_cfg_t                   rls_cfg;
+  logic                           bank_pending;
+  // verilator lint_on UNUSEDSIGNAL
+  bhr_rls_ev_t                    rls_ev;
+  logic                           init_done;
+  logic                           busy;
+
+  // Tie off the sources that are not built yet
+  assign rls_ev    = '0;
+  assign init_done = 1'b0;
+  assign busy      = 1'b0;
 
   // Reset release
   bhr_rst_sync u_rst_sync (
@@ -108,7 +121,9 @@ module bhr_ddnp
       .dpctl_o         (dpctl),
       .bank_cfg_o      (bank_cfg),
       .bank_cmd_o      (bank_cmd),
+      .rls_cfg_o       (rls_cfg),
       .bank_req_valid_o(bank_req_valid),
+      .bank_pending_o  (bank_pending),
       .bank_req_o      (bank_req),
       .bank_req_done_i (bank_req_done),
       .bank_req_err_i  (bank_req_err),
@@ -117,9 +132,14 @@ module bhr_ddnp
       .entry_select_i  (entry_select),
       .entry_owner_i   (entry_owner),
       .init_busy_i     (init_busy),
+      .init_done_i     (init_done),
+      .busy_i          (busy),
       .status_level_i  (status_level),
       .in_ev_i         (in_ev),
-      .coef_ev_i       (coef_ev)
+      .coef_ev_i       (coef_ev),
+      .rls_ev_i        (rls_ev),
+      .cand_valid_i    (cand_valid),
+      .cand_i          (cand)
   );
 
   // Coefficient bank

@@ -114,6 +114,17 @@ package bhr_pkg;
   localparam int unsigned MARGIN_W = 6;
   localparam int unsigned RUN_W = 7;
 
+  // Reset values of the adaptation and quality controls
+  localparam logic TRAIN_EN_RESET = 1'b0;
+  localparam logic DD_EN_RESET = 1'b0;
+  localparam logic [FORGET_K_W-1:0] FORGET_K_RESET = 4'd8;
+  localparam logic [APPMAG_W-1:0] THRESHOLD_RESET = 6'd8;
+  localparam logic [MARGIN_W-1:0] MARGIN_RESET = 6'd4;
+  localparam logic [RLS_P_W-1:0] P_LIMIT_RESET = 32'hFFFF_FFFF;
+  localparam logic [VAR_W-1:0] VAR_FLOOR_RESET = 24'h00_0100;
+  localparam logic [VAR_W-1:0] VAR_CEIL_RESET = 24'hFF_FFFF;
+  localparam logic [APPMAG_W-1:0] LOW_THRESH_RESET = 6'd4;
+
   // RLS arithmetic formats
   localparam int unsigned RLS_X_FRAC = 4;
   localparam int unsigned RLS_NOISE_SHIFT = RLS_MEAN_FRAC - RLS_X_FRAC;
