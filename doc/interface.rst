@@ -505,7 +505,7 @@ The block counts events in saturating 32-bit counters (see `Registers`_). An eve
 Sector quality
 ~~~~~~~~~~~~~~
 
-For every sector the block sums the APP magnitudes of its bits (S), counts its bits (N) and counts the bits whose APP magnitude is below ``QUALITY_CTRL.LOW_THRESH`` (L). The threshold is captured in the cycle of the sector's first output transfer. N, S and L stop counting after the first 2^20 - 1 bits of a sector. ``QUALITY`` holds MEAN = floor(16 S / N), the mean APP magnitude with four fraction bits, and the sector's tag, ``QUALITY_LOW`` holds L and ``QUALITY_BITS`` holds N. The three registers change together and show the last sector whose last output transfer was in cycle r - ``QUALITY_LAT`` (r - 32) or earlier, for a read that completes in cycle r. ``QUALITY.VALID`` is 0 until the first sector after reset has been captured.
+For every sector the block sums the APP magnitudes of its bits (S), counts its bits (N) and counts the bits whose APP magnitude is below ``QUALITY_CTRL.LOW_THRESH`` (L). The threshold is captured in the cycle of the sector's first output transfer. N, S and L stop counting after the first 2^20 - 1 bits of a sector. ``QUALITY`` holds MEAN = floor(16 S / N), the mean APP magnitude with four fraction bits, and the sector's tag, ``QUALITY_LOW`` holds L and ``QUALITY_BITS`` holds N. The three registers change together and show the last sector whose last output transfer was in cycle r - ``QUALITY_LAT`` (r - 32) or earlier, for a read that completes in cycle r. ``QUALITY.VALID`` is 0 until the first sector after reset has been captured. ``CMD.CLEAR_STATS`` leaves the three registers unchanged.
 
 Registers
 ---------
@@ -540,12 +540,12 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``PR_TARGET``
      - RW
      - 0x0010_2010
-     - [7:0] ``G0``, [15:8] ``G1``, [23:16] ``G2``, signed, in sample units (used by initialization)
+     - [7:0] ``G0``, [15:8] ``G1``, [23:16] ``G2``, signed, in sample units (read by initialization)
    * - 0x010
      - ``INIT_VAR``
      - RW
      - 0x00_8378
-     - [23:0] variance loaded by initialization, eight fraction bits
+     - [23:0] variance loaded by initialization, eight fraction bits (read by initialization)
    * - 0x014
      - ``INIT_DELTA``
      - RW
@@ -680,7 +680,9 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``ENTRY_STATE[p]``
      - RO
      - 
-     - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
+     - [0] ``DIRTY``, [1] ``SELECT``, [2] ``OWNER_FW``, the owner is firmware, [6:3] ``OWNER_TAG``, the owner's tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
+
+A register marked as captured per sector takes effect from the next sector on. ``CTRL`` and ``LLR_SCALE`` are captured at the sector's first input beat (see `Requests that meet`_), and ``ADAPT_CTRL``, ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL``, ``INIT_DELTA`` and ``QUALITY_CTRL`` at its first output transfer (see `Controls`_ and `Sector quality`_). A register marked as read by initialization takes effect at the next initialization pass, which reads it in its first cycle. ``STATUS`` and ``ENTRY_STATE`` show the state in the cycle the read completes. Offsets 0x06C to 0x0FC and 0x200 to 0xFFC, and every offset from 0x2080, are unmapped.
 
 Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. Every counter saturates at 2^32 - 1 and is cleared by ``CMD.CLEAR_STATS``. `Statistics`_ gives the exact cycle from which a read sees an event. A sticky bit set in the same cycle as its clear stays set. An event is visible in ``ERROR`` no later than four cycles after it happens. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
 
