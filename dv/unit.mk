@@ -7,4 +7,7 @@ UNIT_TESTS := \
   lane_random_odd:tb_lane:+profile=random,+lane=1,+seed=202 \
   lane_back_to_back:tb_lane:+profile=back_to_back,+lane=0,+seed=203 \
   lane_corners:tb_lane:+profile=corners,+lane=1,+seed=204 \
-  lane_reset:tb_lane:+profile=reset,+lane=0,+seed=205
+  lane_reset:tb_lane:+profile=reset,+lane=0,+seed=205 \
+  csr_map:tb_csr:+test=map,+seed=301 \
+  csr_counters:tb_csr:+test=counters,+seed=302,+cycles=4000 \
+  csr_quality:tb_csr:+test=quality,+seed=303,+cycles=20000
