@@ -63,12 +63,12 @@ SIM_DIR := $(BUILD)/sim/$(SIM)$(if $(COVERAGE),-coverage)
 TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: help lint lint-verilator lint-slang lint-format format elab test coverage formal \
+.PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test coverage formal \
   mutants study accuracy synth pnr versions clean FORCE
 
 help:
 	@echo "Targets:"
-	@echo "  lint        Verilator -Wall, slang and the Verible format check"
+	@echo "  lint        Verilator -Wall, slang, the Verible format check and the register header"
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
@@ -84,7 +84,7 @@ help:
 	@echo "Simulators (SIM): $(SIMULATORS)"
 
 # Lint
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-header
 
 lint-verilator: $(RTL_LIST)
 	@echo "Verilator lint of $(TOP)"
@@ -99,6 +99,10 @@ lint-format:
 	@status=0; for file in $(SV_FILES); do \
 	  $(format_check_cmd) $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
 	done; exit $$status
+
+lint-header:
+	@echo "Register header against the specification"
+	$(PYTHON) sw/gen_regs.py --check
 
 format:
 	$(format_fix_cmd) $(SV_FILES)

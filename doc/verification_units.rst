@@ -1,7 +1,7 @@
 Unit testbenches
 ================
 
-The branch metric unit (``bhr_bmu``) and the detection lane (``bhr_lane``) have testbenches of their own, because the top-level tests reach their corners only rarely. Each testbench drives its unit through the ports described in *Design notes* and compares every output with the transaction model (``bhr_model_pkg``), which is written from *Interface specification*. No expected value is taken from the RTL.
+The branch metric unit (``bhr_bmu``), the detection lane (``bhr_lane``) and the register block (``bhr_csr``) have testbenches of their own, because the top-level tests reach their corners only rarely. Each testbench drives its unit through the ports described in *Design notes* and compares every output with the transaction model (``bhr_model_pkg``), which is written from *Interface specification*. No expected value is taken from the RTL.
 
 Each testbench top holds the clock, the unit and a signal bundle (``bmu_if`` or ``lane_if``). A test class drives and checks the bundle. Stimulus comes from a random source of the testbench's own (``unit_random`` in ``unit_tb_pkg``), seeded by the ``+seed`` plusarg, so a seed gives the same cycles in the team simulator and in Verilator.
 
@@ -225,3 +225,10 @@ Limits
 ------
 
 The lane testbench plays one lane, so two lanes sharing a snapshot are seen only at the top level. The BMU testbench keeps ``ctx2`` low whenever ``ctx1`` is low, as the record streams do. Neither testbench checks outputs in the cycles for which no record or slot was presented, where the port descriptions promise nothing.
+
+Register block
+--------------
+
+The testbench (``tb_csr``) drives ``bhr_csr`` alone and plays the bank, the ingress, adaptation and the merge. Its tests are listed in *bhr_csr*, section *Testbench*. The expected values come from two models in ``csr_tb_pkg``, written from *Interface specification*, sections *Statistics* and *Sector quality*. The counter model keeps every event with its event cycle and every clear with its completing cycle, and answers a read completing in cycle r with the events of cycles up to r - 4 that are not older than three cycles before the last clear. The quality model keeps every sector's APP magnitudes and the threshold writes, and answers with the last sector whose last transfer was 32 or more cycles before the read.
+
+The register header is compiled into the testbench with DPI-C, so ``csr_map`` checks the header, which is generated from the specification, against the register package of the RTL. A check that finds a package word missing from the header, or a header field that the package does not have, fails. Stimulus comes from the simulator's own ``$urandom``, seeded by ``+seed``, so the two simulators run different cycles from one seed.

@@ -1,19 +1,92 @@
 bhr_csr
 =======
 
-The register block is an APB4 slave. It holds the control registers, the sticky error bits and the event counters, pulses the bank commands, and forwards bank window accesses to ``bhr_coef``. The register map itself is given in *Interface specification*, section Registers. This page describes how the block implements it and the timing it guarantees.
+The register block is an APB4 slave. It holds the control registers and the sticky error bits, counts the statistics, measures the quality of every sector, pulses the bank commands, and forwards bank window accesses to ``bhr_coef``. The register map itself is given in *Interface specification*, section *Registers*, and the C header ``sw/include/bhr_ddnp_regs.h`` is generated from that table. This page describes how the block implements the map and the timing it guarantees.
 
-The unit is ``bhr_csr`` with two helpers: ``bhr_csr_pkg``, which holds the register map (word indices, access types, field layouts and the address decode), and ``bhr_csr_counter``, a saturating event counter.
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``bhr_csr``
+     - APB transfers, address decode, read multiplexers, control registers, commands, sticky errors, bank window forwarding
+   * - ``bhr_csr_pkg``
+     - Word indices, access types, field layouts and the address decode
+   * - ``bhr_csr_stats``
+     - Every statistics counter, with the step delay of each event source and the shared per-pattern counters
+   * - ``bhr_csr_counter``
+     - One saturating counter with a step delay line and a clear
+   * - ``bhr_csr_quality``
+     - Sector sums, the mean divider and the delay to the quality registers
+   * - ``bhr_csr_divider``
+     - Pipelined restoring divider, one quotient bit a stage
+   * - ``bhr_csr_adder``
+     - Carry-select adder split into two halves
+
+Ports
+-----
+
+The APB4 ports are those of the top level (see *Interface specification*, section *Ports*).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clip_erase_o``, ``dpctl_o``
+     - out
+     - ``CTRL.CLIP_ERASE`` and ``LLR_SCALE``, live values that the ingress and the bank capture per sector
+   * - ``bank_cfg_o``
+     - out
+     - ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` for the initialization pass
+   * - ``bank_cmd_o``
+     - out
+     - One-cycle pulses of ``INIT``, ``FW_COMMIT`` and ``FW_DISCARD`` in the cycle the ``CMD`` write completes
+   * - ``rls_cfg_o``
+     - out
+     - ``ADAPT_CTRL``, ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL`` and ``INIT_DELTA``, live values that adaptation captures at the first output transfer of a sector
+   * - ``bank_req_valid_o``, ``bank_req_o``
+     - out
+     - Bank window access, held stable until ``bank_req_done_i``
+   * - ``bank_req_done_i``, ``bank_req_err_i``, ``bank_rdata_i``
+     - in
+     - End of the bank access, with its error and read data
+   * - ``bank_pending_o``
+     - out
+     - A bank window access is pending: high from the cycle after its first selected cycle outside an initialization pass, through its completing cycle
+   * - ``entry_dirty_i``, ``entry_select_i``, ``entry_owner_i``
+     - in
+     - Entry state per pattern, for ``ENTRY_STATE``
+   * - ``init_busy_i``, ``init_done_i``, ``busy_i``, ``status_level_i``
+     - in
+     - ``STATUS`` fields, read in the completing cycle
+   * - ``in_ev_i``
+     - in
+     - Ingress events, one cycle after the accepted beat
+   * - ``coef_ev_i``
+     - in
+     - Bank events, one cycle after the cycle they happen in
+   * - ``rls_ev_i``
+     - in
+     - Adaptation events, one cycle after the issue check or the write-back
+   * - ``cand_valid_i``, ``cand_i``
+     - in
+     - The candidate record of each output transfer, in the cycle of the transfer
 
 Transfers
 ---------
 
 The address is decoded from ``paddr_i`` and ``pwrite_i``, which APB4 holds stable for the whole transfer. Every transfer completes in one of two ways:
 
-* Registers, ``ENTRY_STATE`` and every access that ends in an error complete in their first access cycle, with no wait state.
+* Registers, the pattern counters, ``ENTRY_STATE`` and every access that ends in an error complete in their first access cycle, with no wait state.
 * A bank window access is forwarded to the bank as ``bank_req_o`` and completes in the cycle after ``bank_req_done_i``.
 
 ``pready_o``, ``pslverr_o`` and ``prdata_o`` are driven only in the completing cycle and are zero otherwise. The access phase is qualified by the synchronized reset itself, so ``pready_o`` is low in reset, and an access whose setup phase fell in reset completes in the first cycle after reset. The path from the reset synchronizer to ``pready_o`` and to the register enables is therefore timed as a data path.
+
+The read multiplexers are steered by a copy of ``paddr_i`` registered in every cycle, so that only the data passes through them in the access cycle. The copy has no reset and is loaded during reset too, so a read whose setup phase fell in reset still selects its word. The data itself is read in the completing cycle, and every value a read returns is the value of that cycle.
 
 .. list-table:: Bank window access
    :header-rows: 1
@@ -22,15 +95,13 @@ The address is decoded from ``paddr_i`` and ``pwrite_i``, which APB4 holds stabl
    * - Cycle
      - Action
    * - Setup phase, ``init_busy_i`` low
-     - Request registered, ``bank_req_valid_o`` high from the first access cycle
+     - Request registered, ``bank_req_valid_o`` and ``bank_pending_o`` high from the first access cycle
    * - Setup or access phase while ``init_busy_i`` is high
      - Request waits, and ``bank_req_valid_o`` rises in the cycle after the first cycle with ``init_busy_i`` low
    * - ``bank_req_done_i`` high
      - Read data and error registered, ``bank_req_valid_o`` low in the next cycle
    * - Cycle after ``bank_req_done_i``
-     - Transfer completes with the registered data
-
-The request fields (pattern, field, copy, write data and strobes) stay stable while ``bank_req_valid_o`` is high. A read request carries zero write data and strobes.
+     - Transfer completes with the registered data, ``bank_pending_o`` low from the next cycle
 
 Address decode
 --------------
@@ -42,7 +113,9 @@ Address decode
    * - Address
      - Target
    * - 0x000 to 0x0FF
-     - Register page of 64 words. Words 0x00 to 0x2C are mapped, the rest are errors
+     - Register page of 64 words. Words 0x00 to 0x1A are mapped, the rest are errors
+   * - 0x100 to 0x1FF
+     - Pattern counters, read only. ``UPDATE_COUNT`` in bits 6:2 below 0x180, ``SKIP_COUNT`` above
    * - 0x1000 to 0x17FF
      - Shadow window, pattern in bits 10:6, field in bits 5:2
    * - 0x1800 to 0x1FFF
@@ -52,63 +125,141 @@ Address decode
    * - Any other address
      - Error
 
-An error completes at once with ``pslverr_o`` high, read data 0 and no effect. This covers unmapped words, window fields 9 to 15, and writes to read-only words and to the active window. It holds during an initialization pass too, because only mapped window accesses wait for the pass.
+An error completes at once with ``pslverr_o`` high, read data 0 and no effect. This covers unmapped words, window fields 9 to 15, and writes to read-only words, to the pattern counters and to the active window. It holds during an initialization pass too, because only mapped window accesses wait for the pass.
 
 Register behaviour
 ------------------
 
 Unused bits of a register read as 0 and ignore writes. Read-write registers apply ``pstrb_i`` byte by byte. ``CMD`` and ``ERROR`` hold all their bits in byte 0, so a write to them acts only where ``pstrb_i[0]`` is high. A register write is visible from the cycle after the transfer completes.
 
-A ``CMD`` write pulses the matching bits of ``bank_cmd_o`` for one cycle, in the cycle the write completes. All bits written together pulse together, and ``bhr_coef`` applies them in the order the specification gives. Reading ``CMD`` returns 0 without an error.
+A ``CMD`` write pulses the matching bits of ``bank_cmd_o`` for one cycle, in the cycle the write completes, and ``bhr_coef`` applies them in the order the specification gives. ``CLEAR_STATS`` is handled here, in the same cycle. Reading ``CMD`` returns 0 without an error.
 
-The ``ERROR`` bits are set by ``in_ev_i`` and cleared by writing 1. A set in the same cycle as a clear leaves the bit set.
+The ``ERROR`` bits are set by ``in_ev_i`` and by ``rls_ev_i.diverge`` and cleared by writing 1. A set in the same cycle as a clear leaves the bit set. A bit is visible one cycle after its report, two cycles after its event.
 
-.. list-table:: Event counters
+Statistics
+----------
+
+Every counter reaches a read exactly ``COUNT_LAT`` (4) cycles after its event. A counter is read straight from its register, so the increment of an event in cycle e is written at the end of cycle e + 3. Each source reports its events a fixed number of cycles after they happen, and ``bhr_csr_counter`` delays the step by the rest, ``COUNT_LAT`` - 1 minus the report delay. ``bhr_csr_stats`` checks at elaboration that the delays add up.
+
+.. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 38 12 20
 
    * - Counter
-     - Step per cycle
-   * - ``FRAMING_COUNT``
-     - 1 for ``tag_change`` or ``training_change``, plus 1 for ``overlength``
-   * - ``DROPPED_STATUS_COUNT``
-     - 1 for ``status_dropped``
+     - Report
+     - Report delay
+     - Step delay
+   * - ``FRAMING_COUNT``, ``ERASED_COUNT``, ``CLIP_COUNT``
+     - ``in_ev_i``
+     - 1
+     - 2
+   * - ``DROPPED_STATUS_COUNT``, ``DISCARD_COUNT``
+     - ``coef_ev_i``
+     - 1
+     - 2
    * - ``FW_TOOK_COUNT``
-     - 1 for ``fw_took_entry``
+     - Completing cycle of a bank write that took an entry
+     - 0
+     - 3
+   * - ``UPDATE_COUNT[p]``, ``SKIP_COUNT[p]``, ``OWNER_SKIP_COUNT``, ``HOLD_SKIP_COUNT``, ``DIVERGE_COUNT``
+     - ``rls_ev_i``
+     - 1
+     - 2
+   * - ``SECTOR_COUNT``
+     - ``cand_valid_i`` with ``cand_i.last``
+     - 0
+     - 3
 
-A counter saturates at 2^32 - 1 and a read returns the value from before the increment of the same cycle. ``STATUS`` and ``ENTRY_STATE`` are read straight from ``init_busy_i``, ``status_level_i`` and the entry state inputs in the completing cycle.
+The bank reports ``fw_took_entry`` in the cycle after the access reads the entry, which is before the transfer completes. The block holds the report and counts it in the completing cycle of the transfer, which is the event cycle the specification names.
 
-Adding a register
------------------
+A ``CLEAR_STATS`` write completing in cycle r sets each counter to the step it adds in that cycle, which is the step of the event of cycle r - 3. Events of later cycles are still in the step delay lines and are counted after the clear, and events up to r - 4 are already in the counter and are cleared.
 
-A new register word needs four edits: its word index in ``bhr_csr_reg_e`` and its access type in ``reg_access`` (both in ``bhr_csr_pkg``), with a field layout if it has fields, then a case in the read multiplexer and, for a writable word, in the write logic of ``bhr_csr``. Errors for unmapped words and for writes to read-only words follow from the access type. A block of per-pattern words, as for ``ENTRY_STATE``, gets a region and a target of its own in ``csr_decode``. A new event counter is one more ``bhr_csr_counter``.
+A counter adds its step in a carry-select adder that forms the upper 16 bits for either carry while the lower 16 bits are added, so no carry chain is longer than 16 bits. A carry out of the top sets the counter to 2^32 - 1, where it stays.
+
+At most one issue check happens a cycle, so the 64 per-pattern counters share one adder. The event is delayed by two cycles, then the counter it names is read, incremented and written back in one cycle. Events of one pattern can therefore follow each other every cycle without any forwarding.
+
+Sector quality
+--------------
+
+``bhr_csr_quality`` registers each output transfer and adds it to the sums of its sector in the next cycle. At the first transfer of a sector the sums start from zero and ``QUALITY_CTRL.LOW_THRESH`` of the transfer's own cycle is kept for the sector. The bit count moves in steps of two and stops at 2^20 - 1, so a full sector takes bit 0 of its last counted transfer and drops bit 1. The sum and the low count stop with it.
+
+.. list-table:: Pipeline from the last transfer in cycle t
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cycle
+     - Action
+   * - t
+     - Transfer registered
+   * - t + 1
+     - Sums of the sector formed and launched into the divider
+   * - t + 2 to t + 11
+     - One quotient bit of MEAN = floor(16 S / N) a stage
+   * - t + 12 to t + 30
+     - Delay line
+   * - t + 31
+     - ``QUALITY``, ``QUALITY_LOW`` and ``QUALITY_BITS`` loaded from one record, visible from t + 32
+
+The divider takes the upper 20 bits of 16 S as its first partial remainder, which is below N because the mean is below 1024. Each stage shifts in one more dividend bit and subtracts N where it can, in a 21-bit carry-select subtraction. A new sector can enter every cycle, as sector ends can follow each other on consecutive cycles after an output stall. Every stage and delay register carries a valid bit, and only the valid bits are reset.
 
 Assertions
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 32 68
 
    * - Assertion
      - Checks
-   * - ``EnableSelected_A``, ``EnableAfterSetup_A``
-     - ``penable_i`` only with ``psel_i`` and only after a setup cycle
-   * - ``SetupThenAccess_A``, ``WaitHolds_A``
-     - A setup cycle is followed by an access phase, and address, direction, data and strobes stay stable until ``pready_o``
-   * - ``EnableDropsAfterReady_A``
-     - ``penable_i`` falls after a completed transfer
-   * - ``RegisterNoWait_A``
-     - A register access completes in its first access cycle
-   * - ``RequestHeld_A``, ``DoneWithRequest_A``, ``ErrorWithDone_A``
-     - The bank request is held stable until done, and done and error come only with a request
-   * - ``NoBankError_A``, ``RequestMapped_A``
-     - Only mapped window accesses are forwarded, so the bank reports no error
-   * - ``RequestAfterInit_A``, ``RequestInTransfer_A``
-     - A request starts only outside an initialization pass and only within an APB transfer
-   * - ``Saturated_A``, ``NeverDown_A``, ``StepTaken_A``
-     - Counters count every step and hold at their maximum
-   * - ``*Known_A``
-     - Control inputs are known
+   * - ``EnableSelected_A``, ``EnableAfterSetup_A``, ``SetupThenAccess_A``, ``WaitHolds_A``, ``EnableDropsAfterReady_A``
+     - APB4 protocol at the slave
+   * - ``RegisterNoWait_A``, ``ReadAddressHeld_A``
+     - A register access completes in its first access cycle, and the registered read address equals ``paddr_i`` in every access cycle
+   * - ``RequestHeld_A``, ``DoneWithRequest_A``, ``ErrorWithDone_A``, ``NoBankError_A``, ``RequestMapped_A``, ``RequestAfterInit_A``, ``RequestInTransfer_A``
+     - Bank request handshake
+   * - ``PendingUntilComplete_A``, ``PendingFromSetup_A``
+     - ``bank_pending_o`` rises after the setup phase and holds until the transfer completes
+   * - ``TookInWrite_A``, ``TookBeforeComplete_A``
+     - A take is reported within a bank write and before it completes
+   * - ``InEventTiming_A`` and the other ``*Timing_A``
+     - Report delay plus step delay plus one is ``COUNT_LAT`` for every source
+   * - ``CountExact_A``, ``StepLatency_A``, ``Saturated_A``, ``NeverDown_A``
+     - Each counter adds exactly the step of ``DELAY`` cycles earlier, saturates and holds, and never falls except on a clear
+   * - ``OneIssueCheck_A``, ``PatternEventLatency_A``, ``PatternStep_A``, ``PatternCleared_A``
+     - One issue check a cycle, and the per-pattern counters step exactly once per event
+   * - ``Latency_A``, ``QuotientExact_A``, ``QuotientFits_A``, ``DivisorNonZero_A``
+     - The divider answers after ten stages with q N <= 16 S < (q + 1) N
+   * - ``QualityLatency_A``, ``QualityTag_A``, ``QualityTogether_A``
+     - The quality registers load exactly ``QUALITY_LAT`` - 1 cycles after a last transfer, with its tag, and change only together
+   * - ``BitsCapped_A``, ``SumCapped_A``, ``LowCapped_A``
+     - Sector sums stay within the bit cap
 
-Synthesis at the ASAP7 slow corner gives about 1,400 cells, 280 of them registers, and meets the 1.667 ns period with a wide margin.
+Testbench
+---------
+
+``tb_csr`` drives the block alone, with the bank, the ingress, adaptation and the merge played by the testbench. Each test prints its steps and ends with ``TEST PASSED`` or ``TEST FAILED``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``csr_map``
+     - The C header, compiled into the testbench through DPI-C, against ``bhr_csr_pkg``: every offset, access type, reset value, field position and width, the per-pattern and window offsets, and the decode of every header address. Then through APB: reset values, writable bits with strobes, ``rls_cfg_o``, errors for read-only words, the pattern counters and unmapped offsets, and ``STATUS`` and ``ENTRY_STATE``
+   * - ``csr_counters``
+     - Every event source read three and four cycles after its event, ``CLEAR_STATS`` with events three and four cycles before it, ``FW_TOOK_COUNT`` at the completing cycle, then random events of every source with random reads and clears against a counter model, and saturation on an 8-bit instance
+   * - ``csr_quality``
+     - Random sectors, one-beat sectors included, with gaps between transfers and threshold writes, read back to back through APB against a model, and a second instance with a 31-bit cap compared in every cycle
+
+Run them with ``make test-csr_map``, ``make test-csr_counters`` and ``make test-csr_quality``. The header itself is written by ``sw/gen_regs.py``, and ``sw/gen_regs.py --check`` fails when the committed header no longer matches the specification.
+
+Adding a register
+-----------------
+
+Add the row to the register table of the specification, run ``sw/gen_regs.py``, and then make four edits: the word index in ``bhr_csr_reg_e`` and the access type in ``reg_access`` (both in ``bhr_csr_pkg``), with a field layout if it has fields, then a case in the read multiplexer and, for a writable word, in the write logic of ``bhr_csr``. Errors for unmapped words and for writes to read-only words follow from the access type. The reset value goes into ``rtl_reset`` and each field into ``rtl_field`` of ``tb_csr``, or ``csr_map`` fails. A new event counter is one more ``bhr_csr_counter`` in ``bhr_csr_stats``, with the report delay of its source.
+
+Synthesis
+---------
+
+Synthesized alone at the ASAP7 slow corner (``make synth TOP=bhr_csr SYNTH_UNITS= SYNTH_DIR=build/synth/csr``), the block has 17,818 cells, 4,688 of them registers, and meets the 1.667 ns period with a worst slack of +232 ps. The worst paths run from ``rst_ni`` and the registered read address to ``prdata_o``, against the 30% port budgets of the constraints. The 64 per-pattern counters (2,048 registers) and the quality pipeline (about 1,900 registers, most of them in the divider and the delay line) are most of the registers.
