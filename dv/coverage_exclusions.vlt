@@ -10,6 +10,10 @@ coverage_off -file "*/dv/*"
 coverage_off -file "*rtl/bhr_bmu.sv" -lines 115-138
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 206-248
 coverage_off -file "*rtl/bhr_coef.sv" -lines 408-421
+coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 77-83
+coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 99-115
+coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-304
+coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 286-316
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227
 coverage_off -file "*rtl/bhr_lane.sv" -lines 340-406
 coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 176-211
@@ -22,7 +26,12 @@ coverage_off -file "*rtl/bhr_bmu.sv" -lines 183-186
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 251-253
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 244-247
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 142
-coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 46
+coverage_off -file "*rtl/bhr_csr.sv" -lines 475
+coverage_off -file "*rtl/bhr_csr_adder.sv" -lines 33
+coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 85
+coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 117
+coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 306-307
+coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 271-275
 coverage_off -file "*rtl/bhr_ingress_intake.sv" -lines 60
 coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 50-53
@@ -60,22 +69,24 @@ coverage_off -file "*rtl/bhr_coef_access.sv" -lines 154
 // Unused state encodings
 // Each of these case statements names every state that reset and the transitions can reach.
 // The default arm is defensive (three of four codes in bhr_coef_init and in the bank states of
-// bhr_csr, seven of eight in bhr_coef_access, all four targets in the completion of bhr_csr).
+// bhr_csr, seven of eight in bhr_coef_access, all five targets in the completion of bhr_csr).
 coverage_off -file "*rtl/bhr_coef_access.sv" -lines 175
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 80
-coverage_off -file "*rtl/bhr_csr.sv" -lines 141
-coverage_off -file "*rtl/bhr_csr.sv" -lines 344
+coverage_off -file "*rtl/bhr_csr.sv" -lines 183
+coverage_off -file "*rtl/bhr_csr.sv" -lines 469
 
 // Bank transfer that leaves before it completes
 // In BANK_COMPLETE the transfer is in its access phase, because the request takes several
 // cycles after the setup phase, so complete is high and the implicit else of this if needs a
 // master that drops penable_i without pready_o, which APB4 forbids. The line holds both arms.
-coverage_off -file "*rtl/bhr_csr.sv" -lines 137
+coverage_off -file "*rtl/bhr_csr.sv" -lines 179
 
 // Counter saturation
-// A counter saturates at 2^32 - 1 events, more cycles than any simulation can run, and the
-// events come at most one or two a cycle.
-coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 33
+// A 32-bit counter saturates after 2^32 - 1 events, more cycles than any simulation can run. The
+// saturating arm of bhr_csr_counter is reached by the 8-bit instance of the register block
+// testbench, but the per-pattern counters share one 32-bit adder whose carry out cannot be
+// reached.
+coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 242
 
 // Clamps that the field widths cannot reach
 // rs = clamp(msb + 4, 0, 31) with msb from 0 to 23 for a 24-bit VAR, so rs stays in 4 to 27.

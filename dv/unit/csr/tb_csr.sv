@@ -649,6 +649,37 @@ module tb_csr;
     read_reg(16'h0020, rdata, done);
     check("ERROR after clear", rdata, 0);
 
+    // Check that a set wins over a clear in the same cycle
+    start = cycle + 4;
+    fork
+      event_at("framing", start - 1);
+      write_reg(16'h0020, 32'h0000_000F, done, start - 1);
+    join
+    read_reg(16'h0020, rdata, done);
+    check("ERROR set in the cycle of its clear", rdata, 32'h0000_0005);
+    write_reg(16'h0020, 32'h0000_000F, done);
+
+    // Check that a bank access waits for the initialization pass
+    $display("counters: bank access during an initialization pass");
+    fork
+      begin
+        wait_cycle(cycle + 1);
+        init_busy = 1'b1;
+        repeat (6) begin
+          @(posedge clk_i);
+          check("no pending access during the pass", bank_pending, 0);
+        end
+        @(negedge clk_i);
+        init_busy = 1'b0;
+      end
+      begin
+        bit err;
+        wait_cycle(cycle + 2);
+        apb(APB_ADDR_W'(hdr_active_offset(9, 8)), 1'b0, '0, '0, rdata, err, done);
+        check("bank read after the pass", {err, rdata}, {1'b0, 16'hB000, 3'b000, 5'd9, 4'd8, 4'h0});
+      end
+    join
+
     // Check that a clear keeps the events from three cycles before it on
     $display("counters: CLEAR_STATS boundary");
     foreach (kinds[index]) begin
