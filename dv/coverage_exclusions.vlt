@@ -9,7 +9,7 @@ coverage_off -file "*/dv/*"
 // are not built into the netlist.
 coverage_off -file "*rtl/bhr_bmu.sv" -lines 115-138
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 206-248
-coverage_off -file "*rtl/bhr_coef.sv" -lines 408-421
+coverage_off -file "*rtl/bhr_coef.sv" -lines 468-481
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227
 coverage_off -file "*rtl/bhr_lane.sv" -lines 340-406
 coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 176-211
@@ -21,7 +21,7 @@ coverage_off -file "*rtl/bhr_merge.sv" -lines 338-394
 coverage_off -file "*rtl/bhr_bmu.sv" -lines 183-186
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 251-253
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 244-247
-coverage_off -file "*rtl/bhr_coef_init.sv" -lines 142
+coverage_off -file "*rtl/bhr_coef_init.sv" -lines 159-160
 coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 46
 coverage_off -file "*rtl/bhr_ingress_intake.sv" -lines 60
 coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37
@@ -34,35 +34,27 @@ coverage_off -file "*rtl/bhr_merge.sv" -lines 334-336
 coverage_off -file "*rtl/bhr_merge_fifo.sv" -lines 70
 
 // Adaptation port tied off
-// update_valid is tied to 0 until the RLS unit is built, so the sector update arms of the
-// write port arbiter, the status hold and the owner update cannot run. Take these out when
-// adaptation is connected.
-coverage_off -file "*rtl/bhr_coef.sv" -lines 205-210
-coverage_off -file "*rtl/bhr_coef.sv" -lines 287-289
-coverage_off -file "*rtl/bhr_coef.sv" -lines 314-317
-
-// Bank access waits that only adaptation can cause
-// read_ready_i falls only when the RAM is written at the address being read, write_ready_i
-// only while the pass or a sector update writes, and pattern_busy_i only for an update. The
-// pass holds the access in AccIdle (NoAccessDuringPass_A), the access does not write while it
-// reads, and updates are tied off, so both ifs always take their first arm. Each line holds
-// both arms.
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 158
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 164
+// wb_valid_i and inflight_i are tied to 0 until the RLS unit is connected, so the write-back
+// arms of the write port and of the owner update cannot run, and a bank access never waits
+// in AccRead. Take these out when adaptation is connected.
+coverage_off -file "*rtl/bhr_coef.sv" -lines 224-229
+coverage_off -file "*rtl/bhr_coef.sv" -lines 345-348
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 157
 
 // Requests that the registers never forward
 // bhr_csr sends a bank request only for fields 0 to 8 and never for a write to the active
 // window (csr_decode, RequestMapped_A), and answers the others itself. The error arm of the
 // access and the default arm of field_replace are defensive.
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 106
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 154
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 105
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 153
 
 // Unused state encodings
 // Each of these case statements names every state that reset and the transitions can reach.
-// The default arm is defensive (three of four codes in bhr_coef_init and in the bank states of
-// bhr_csr, seven of eight in bhr_coef_access, all four targets in the completion of bhr_csr).
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 175
-coverage_off -file "*rtl/bhr_coef_init.sv" -lines 80
+// The default arm is defensive (all four codes in bhr_coef_init, three of four in the bank
+// states of bhr_csr, seven of eight in bhr_coef_access, all four targets in the completion of
+// bhr_csr).
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 170
+coverage_off -file "*rtl/bhr_coef_init.sv" -lines 93
 coverage_off -file "*rtl/bhr_csr.sv" -lines 141
 coverage_off -file "*rtl/bhr_csr.sv" -lines 344
 
@@ -95,7 +87,7 @@ coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 89-90
 // rails and fails when any of the three saturating returns wraps instead. The BACKWARD arms are
 // the whole path of the two backward engines of a lane. lane_random fails when any of the
 // first three returns of min4 returns another input.
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 77-86
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 76-85
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 73-74
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 76-77
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 86-87

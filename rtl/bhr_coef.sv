@@ -19,6 +19,8 @@ module bhr_coef
     output logic                           req_err_o,
     output logic          [APB_DATA_W-1:0] rdata_o,
 
+    input logic bank_pending_i,
+
     output logic       [NPAT-1:0] entry_dirty_o,
     output logic       [NPAT-1:0] entry_select_o,
     output bhr_owner_t [NPAT-1:0] entry_owner_o,
@@ -33,7 +35,26 @@ module bhr_coef
     input  bhr_status_t       status_i,
     output logic        [2:0] status_level_o,
 
+    input logic             start_valid_i,
+    input logic [TAG_W-1:0] start_tag_i,
+    input logic             end_valid_i,
+    input logic [TAG_W-1:0] end_tag_i,
+    input logic             inflight_i,
+
+    output logic hold_o,
+
+    input  logic                     src_read_i,
+    input  logic           [PAT_W:0] src_addr_i,
+    output bhr_rls_state_t           src_state_o,
+
+    input logic                       wb_valid_i,
+    input logic           [PAT_W-1:0] wb_pattern_i,
+    input logic           [TAG_W-1:0] wb_tag_i,
+    input bhr_rls_state_t             wb_state_i,
+
     output logic         init_busy_o,
+    output logic         init_done_o,
+    output logic         busy_o,
     output bhr_coef_ev_t ev_o
 );
 
@@ -62,7 +83,9 @@ module bhr_coef
 
   // Initialization pass
   logic pass_busy;
+  logic pass_writing;
   logic pass_finish;
+  logic done_q;
   logic pass_write;
   logic [AddrW-1:0] pass_addr;
   bhr_rls_state_t pass_state;
@@ -71,25 +94,18 @@ module bhr_coef
   // Firmware access
   logic access_read;
   logic [AddrW-1:0] access_read_addr;
-  logic access_read_ready;
   logic access_take;
   logic [PAT_W-1:0] access_take_pattern;
   logic access_took;
   logic access_write;
   logic [AddrW-1:0] access_write_addr;
   bhr_rls_state_t access_write_state;
-  logic access_write_ready;
   logic access_converted;
   logic access_idle;
 
-  // Sector updates from adaptation
-  logic update_valid;
-  logic [PAT_W-1:0] update_pattern;
-  logic [TAG_W-1:0] update_tag;
-  bhr_rls_state_t update_state;
-  logic [NPAT-1:0] update_pattern_busy;
-  logic [Tags-1:0] update_tag_busy;
-  logic update_write;
+  // Sector updates
+  logic [PAT_W-1:0] src_pattern;
+  bhr_owner_t wb_owner;
 
   // RAM ports
   logic ram_we;
@@ -112,28 +128,33 @@ module bhr_coef
   logic [Tags-1:0] conv_tag_busy;
   logic conv_busy;
   logic conv_out_active;
+  logic conv_out_sector;
 
-  // Status queue
+  // Sectors in the block and the status queue
+  logic [LIVE_W-1:0] status_wait;
+  logic live_any;
   logic status_push;
   logic status_full;
   logic status_head_valid;
+  logic status_head_waits;
   bhr_status_t status_head;
-  logic [Tags-1:0] tag_busy;
+  logic status_ready;
   logic status_apply;
   logic [NPAT-1:0] status_hit;
   logic [NPAT-1:0] commit;
   logic [NPAT-1:0] clear;
+  logic [NPAT-1:0] discard;
   bhr_coef_ev_t ev_d, ev_q;
 
-  // Adaptation attaches here. It writes a whole entry into the shadow copy of its pattern,
-  // raises update_pattern_busy while an update of a pattern is between its source read and
-  // its write, and update_tag_busy until the cycle after the last write of a tag.
-  assign update_valid = 1'b0;
-  assign update_pattern = '0;
-  assign update_tag = '0;
-  assign update_state = '0;
-  assign update_pattern_busy = '0;
-  assign update_tag_busy = '0;
+  // Count the entries a pass discards
+  function automatic logic [PAT_W:0] count_ones(input logic [NPAT-1:0] bits);
+    logic [PAT_W:0] count;
+    count = '0;
+    for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
+      count = count + (PAT_W + 1)'(bits[pattern]);
+    end
+    return count;
+  endfunction
 
   // Load the bank after reset and on command
   bhr_coef_init u_init (
@@ -142,6 +163,7 @@ module bhr_coef
       .start_i      (cmd_i.init),
       .cfg_i        (cfg_i),
       .busy_o       (pass_busy),
+      .writing_o    (pass_writing),
       .finish_o     (pass_finish),
       .write_o      (pass_write),
       .write_addr_o (pass_addr),
@@ -168,10 +190,9 @@ module bhr_coef
       .select_i      (select_q),
       .dirty_i       (dirty_q),
       .firmware_i    (firmware),
-      .pattern_busy_i(update_pattern_busy),
+      .inflight_i    (inflight_i),
       .read_o        (access_read),
       .read_addr_o   (access_read_addr),
-      .read_ready_i  (access_read_ready),
       .read_state_i  (ram_rstate),
       .take_o        (access_take),
       .take_pattern_o(access_take_pattern),
@@ -179,18 +200,16 @@ module bhr_coef
       .write_o       (access_write),
       .write_addr_o  (access_write_addr),
       .write_state_o (access_write_state),
-      .write_ready_i (access_write_ready),
       .converted_i   (access_converted),
       .idle_o        (access_idle)
   );
 
-  // Arbitrate the write port: pass, then sector updates, then firmware
-  // Sector updates come from a pipeline that cannot stall, so a firmware write waits for them.
-  always_comb begin
-    update_write = update_valid && !pass_write;
-    access_write_ready = !pass_write && !update_valid;
+  assign wb_owner = '{fw: 1'b0, tag: wb_tag_i};
 
-    ram_we = pass_write || update_write || access_write;
+  // Select the writer of the RAM and the converter
+  // The rules of issue keep the three writers apart, which OneWriter_A checks.
+  always_comb begin
+    ram_we = pass_write || wb_valid_i || access_write;
     ram_waddr = access_write_addr;
     ram_wstate = access_write_state;
     conv_valid = access_write;
@@ -202,20 +221,20 @@ module bhr_coef
       ram_wstate = pass_state;
       conv_valid = pass_convert;
       conv_side  = '{fw: 1'b0, copies: '1, pattern: pass_addr[PAT_W-1:0]};
-    end else if (update_write) begin
-      ram_waddr = {!select_q[update_pattern], update_pattern};
-      ram_wstate = update_state;
+    end else if (wb_valid_i) begin
+      ram_waddr = {!select_q[wb_pattern_i], wb_pattern_i};
+      ram_wstate = wb_state_i;
       conv_valid = 1'b1;
-      conv_side = '{fw: 1'b0, copies: '0, pattern: update_pattern};
-      conv_side.copies[!select_q[update_pattern]] = 1'b1;
+      conv_side = '{fw: 1'b0, copies: '0, pattern: wb_pattern_i};
+      conv_side.copies[!select_q[wb_pattern_i]] = 1'b1;
     end
     conv_state = ram_wstate;
   end
 
-  // Read for firmware unless the same word is written in this cycle
-  assign access_read_ready = !(ram_we && ram_waddr == access_read_addr);
-  assign ram_re = access_read;
-  assign ram_raddr = access_read_addr;
+  // Share the read port between update sources and firmware
+  assign src_pattern = src_addr_i[PAT_W-1:0];
+  assign ram_re = access_read || src_read_i;
+  assign ram_raddr = src_read_i ? src_addr_i : access_read_addr;
 
   bhr_ram_1r1w #(
       .DEPTH(Copies * NPAT),
@@ -230,7 +249,8 @@ module bhr_coef
       .rdata_o(ram_rdata)
   );
 
-  assign ram_rstate = ram_rdata[RLS_STATE_W-1:0];
+  assign ram_rstate  = ram_rdata[RLS_STATE_W-1:0];
+  assign src_state_o = ram_rstate;
 
   // Convert written entries into detector coefficients
   bhr_coef_conv #(
@@ -241,8 +261,8 @@ module bhr_coef
       .valid_i   (conv_valid),
       .state_i   (conv_state),
       .side_i    (conv_side),
-      .sector_i  (update_write),
-      .tag_i     (update_tag),
+      .sector_i  (wb_valid_i),
+      .tag_i     (wb_tag_i),
       .valid_o   (conv_out_valid),
       .side_o    (conv_out_side),
       .det_o     (conv_out_det),
@@ -252,6 +272,7 @@ module bhr_coef
 
   assign access_converted = conv_out_valid && conv_out_side.fw;
   assign conv_out_active  = conv_out_side.copies[select_q[conv_out_side.pattern]];
+  assign conv_out_sector  = conv_out_valid && !conv_out_side.fw && conv_out_side.copies != '1;
 
   // Land converted coefficients in the named copies
   always_ff @(posedge clk_i) begin
@@ -265,7 +286,20 @@ module bhr_coef
     end
   end
 
-  // Queue sector statuses
+  // Count the sectors of each tag between start and end
+  bhr_coef_live u_live (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(start_valid_i),
+      .start_tag_i  (start_tag_i),
+      .end_valid_i  (end_valid_i),
+      .end_tag_i    (end_tag_i),
+      .query_tag_i  (status_i.tag),
+      .query_wait_o (status_wait),
+      .any_o        (live_any)
+  );
+
+  // Queue sector statuses with the sectors each must wait for
   assign status_ready_o = !status_full && !pass_busy;
   assign status_push = status_valid_i && status_ready_o;
 
@@ -274,30 +308,27 @@ module bhr_coef
       .rst_ni      (rst_ni),
       .push_i      (status_push),
       .status_i    (status_i),
+      .wait_i      (status_wait),
       .full_o      (status_full),
+      .end_valid_i (end_valid_i),
+      .end_tag_i   (end_tag_i),
       .head_valid_o(status_head_valid),
+      .head_waits_o(status_head_waits),
       .head_o      (status_head),
       .pop_i       (status_apply),
       .level_o     (status_level_o)
   );
 
-  // Hold the head status while its sector still has updates on the way into the bank
-  always_comb begin
-    tag_busy = update_tag_busy | conv_tag_busy;
-    if (update_write) begin
-      tag_busy[update_tag] = 1'b1;
-    end
-  end
-
-  assign status_apply = status_head_valid && !tag_busy[status_head.tag];
+  // Hold update issue while the head status is ready, and apply it once nothing is in flight
+  assign status_ready = status_head_valid && !status_head_waits && !bank_pending_i;
+  assign status_apply = status_ready && !inflight_i;
+  assign hold_o = pass_busy || bank_pending_i || status_ready;
 
   // Apply statuses and commands, take entries for firmware, record sector updates
-  // The entry firmware reads in this cycle is already its own, so a status cannot commit it.
   always_comb begin
     for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
       status_hit[pattern] = status_apply && dirty_q[pattern] && !owner_q[pattern].fw &&
-          owner_q[pattern].tag == status_head.tag &&
-          !(access_take && access_take_pattern == PAT_W'(pattern));
+          owner_q[pattern].tag == status_head.tag;
       commit[pattern] = (status_hit[pattern] && status_head.pass) ||
           (cmd_i.fw_commit && dirty_q[pattern] && owner_q[pattern].fw);
       clear[pattern] = status_hit[pattern] ||
@@ -311,9 +342,9 @@ module bhr_coef
         dirty_d[pattern] = 1'b1;
         owner_d[pattern] = OwnerFirmware;
       end
-      if (update_write && update_pattern == PAT_W'(pattern)) begin
+      if (wb_valid_i && wb_pattern_i == PAT_W'(pattern)) begin
         dirty_d[pattern] = 1'b1;
-        owner_d[pattern] = '{fw: 1'b0, tag: update_tag};
+        owner_d[pattern] = wb_owner;
       end
       if (pass_finish) begin
         select_d[pattern] = 1'b0;
@@ -337,10 +368,13 @@ module bhr_coef
 
   // Register the event pulses
   always_comb begin
+    for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
+      discard[pattern] = dirty_q[pattern] && !owner_q[pattern].fw;
+    end
     ev_d.status_applied = status_apply && |status_hit;
     ev_d.status_dropped = status_apply && !(|status_hit);
     ev_d.fw_took_entry  = access_took;
-    ev_d.discarded      = '0;
+    ev_d.discarded      = pass_finish ? count_ones(discard) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,6 +382,15 @@ module bhr_coef
       ev_q <= '0;
     end else begin
       ev_q <= ev_d;
+    end
+  end
+
+  // Remember that a pass has ended since reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else if (pass_finish) begin
+      done_q <= 1'b1;
     end
   end
 
@@ -372,6 +415,8 @@ module bhr_coef
   assign entry_select_o = select_q;
   assign entry_owner_o = owner_q;
   assign init_busy_o = pass_busy;
+  assign init_done_o = done_q && !pass_busy;
+  assign busy_o = live_any || inflight_i;
   assign ev_o = ev_q;
 
   // Check the bank rules
@@ -381,9 +426,23 @@ module bhr_coef
   `BHR_ASSERT(ReadyLowDuringPass_A, pass_busy |-> !status_ready_o)
   `BHR_ASSERT(SnapshotOutsidePass_A, snap_load_i |-> !pass_busy)
   `BHR_ASSERT(CommandOutsideAccess_A, cmd_i != '0 |-> access_idle && !req_valid_i)
-  `BHR_ASSERT(UpdateOutsidePass_A, update_valid |-> !pass_busy)
-  `BHR_ASSERT(UpdateNotTaken_A,
-              !(update_write && access_take && update_pattern == access_take_pattern))
+  `BHR_ASSERT_KNOWN(WriteBackKnown_A, wb_valid_i)
+  `BHR_ASSERT_KNOWN(SourceReadKnown_A, src_read_i)
+  `BHR_ASSERT_KNOWN(InFlightKnown_A, inflight_i)
+  `BHR_ASSERT_KNOWN(PendingKnown_A, bank_pending_i)
+  `BHR_ASSERT(UpdateOutsidePassWrites_A, wb_valid_i |-> !pass_writing)
+  `BHR_ASSERT(UpdateNotTaken_A, !(wb_valid_i && access_take && wb_pattern_i == access_take_pattern))
+  `BHR_ASSERT(OneWriter_A, $onehot0({pass_write, wb_valid_i, access_write}))
+  `BHR_ASSERT(NoReadCollision_A, !(src_read_i && access_read))
+  `BHR_ASSERT(SourceReadOnlyIssued_A, src_read_i |-> !hold_o)
+  `BHR_ASSERT(SourceCopy_A,
+              src_read_i |-> src_addr_i[PAT_W] == (select_q[src_pattern] ^ dirty_q[src_pattern]))
+  `BHR_ASSERT(WriterOwnsEntry_A,
+              wb_valid_i && dirty_q[wb_pattern_i] |-> owner_q[wb_pattern_i] == wb_owner)
+  `BHR_ASSERT(StatusWithNothingInFlight_A, |status_hit |-> !inflight_i && !bank_pending_i)
+  `BHR_ASSERT(StatusOutsideAccess_A, status_apply |-> access_idle && !access_take)
+  `BHR_ASSERT(StatusAfterConversion_A,
+              status_apply |-> !conv_tag_busy[status_head.tag] && !conv_out_sector && !wb_valid_i)
   `BHR_ASSERT(PassEndsDrained_A, pass_finish |-> !conv_busy)
   `BHR_ASSERT(NoRamCollision_A, !(ram_we && ram_re && ram_waddr == ram_raddr))
   `BHR_ASSERT(ActiveRamOnlyByPass_A,

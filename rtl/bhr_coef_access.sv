@@ -21,11 +21,10 @@ module bhr_coef_access
     input logic [NPAT-1:0] select_i,
     input logic [NPAT-1:0] dirty_i,
     input logic [NPAT-1:0] firmware_i,
-    input logic [NPAT-1:0] pattern_busy_i,
+    input logic            inflight_i,
 
     output logic                       read_o,
     output logic           [AddrW-1:0] read_addr_o,
-    input  logic                       read_ready_i,
     input  bhr_rls_state_t             read_state_i,
 
     output logic             take_o,
@@ -35,7 +34,6 @@ module bhr_coef_access
     output logic                       write_o,
     output logic           [AddrW-1:0] write_addr_o,
     output bhr_rls_state_t             write_state_o,
-    input  logic                       write_ready_i,
     input  logic                       converted_i,
 
     output logic idle_o
@@ -62,6 +60,7 @@ module bhr_coef_access
   bhr_rls_state_t entry_q;
 
   logic request_err;
+  logic took_q;
   logic entry_select;
   logic entry_dirty;
   logic entry_firmware;
@@ -126,13 +125,13 @@ module bhr_coef_access
     end
   end
 
-  assign read_o = state_q == AccRead && read_ready_i && !pattern_busy_i[req_q.pattern];
+  // Read once nothing is in flight, so that every update issued before the access is in the bank
+  assign read_o = state_q == AccRead && !inflight_i;
   assign read_addr_o = {source_copy, req_q.pattern};
 
   // Take the entry for firmware in the read cycle
   assign take_o = read_o && req_q.write;
   assign take_pattern_o = req_q.pattern;
-  assign took_o = take_o && entry_dirty && !entry_firmware;
 
   // Merge the strobed bytes into the field image
   always_comb begin
@@ -160,11 +159,7 @@ module bhr_coef_access
         end
       end
       AccModify: state_d = req_q.write ? AccWrite : AccRespond;
-      AccWrite: begin
-        if (write_ready_i) begin
-          state_d = AccConvert;
-        end
-      end
+      AccWrite: state_d = AccConvert;
       AccConvert: begin
         if (converted_i) begin
           state_d = AccRespond;
@@ -180,9 +175,15 @@ module bhr_coef_access
     if (!rst_ni) begin
       state_q <= AccIdle;
       err_q   <= 1'b0;
+      took_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       err_q   <= err_d;
+      if (state_q == AccIdle) begin
+        took_q <= 1'b0;
+      end else if (take_o) begin
+        took_q <= entry_dirty && !entry_firmware;
+      end
     end
   end
 
@@ -211,6 +212,9 @@ module bhr_coef_access
   assign write_o = state_q == AccWrite;
   assign write_addr_o = {shadow_q, req_q.pattern};
   assign write_state_o = entry_q;
+
+  // Count a discarded sector change in the completing cycle, the one after done
+  assign took_o = state_q == AccRelease && took_q;
 
   assign idle_o = state_q == AccIdle || state_q == AccRelease;
 

@@ -14,6 +14,7 @@ module bhr_coef_init
     input bhr_bank_cfg_t cfg_i,
 
     output logic busy_o,
+    output logic writing_o,
     output logic finish_o,
 
     output logic                       write_o,
@@ -30,11 +31,13 @@ module bhr_coef_init
   typedef enum logic [1:0] {
     PassIdle,
     PassLoad,
+    PassDrain,
     PassIssue
   } pass_state_e;
 
   pass_state_e state_q, state_d;
   logic [AddrW-1:0] index_q, index_d;
+  logic drain_q, drain_d;
 
   // Target terms for a symbol of +1 and of -1
   logic signed [TermW-1:0] plus_q[Taps];
@@ -62,14 +65,24 @@ module bhr_coef_init
   endfunction
 
   // Sequence the pass
+  // A commanded pass counts its drain on the entry index, so that the updates issued before the
+  // command have written back and converted before the first write of the pass.
   always_comb begin
     state_d = state_q;
     index_d = index_q;
+    drain_d = drain_q;
     unique case (state_q)
       PassIdle: ;
       PassLoad: begin
-        state_d = PassIssue;
+        state_d = drain_q ? PassDrain : PassIssue;
         index_d = '0;
+      end
+      PassDrain: begin
+        index_d = index_q + 1'b1;
+        if (index_q == AddrW'(INIT_DRAIN - 1)) begin
+          state_d = PassIssue;
+          index_d = '0;
+        end
       end
       PassIssue: begin
         index_d = index_q + 1'b1;
@@ -81,6 +94,7 @@ module bhr_coef_init
     endcase
     if (start_i) begin
       state_d = PassLoad;
+      drain_d = 1'b1;
     end
   end
 
@@ -88,11 +102,13 @@ module bhr_coef_init
     if (!rst_ni) begin
       state_q <= PassLoad;
       index_q <= '0;
+      drain_q <= 1'b0;
       write_q <= 1'b0;
       last_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       index_q <= index_d;
+      drain_q <= drain_d;
       write_q <= state_q == PassIssue && !start_i;
       last_q  <= index_q == AddrW'(Entries - 1);
     end
@@ -137,11 +153,14 @@ module bhr_coef_init
 
   assign finish_o = write_q && last_q;
   assign busy_o = state_q != PassIdle || write_q;
+  assign writing_o = busy_o && state_q != PassDrain && !(state_q == PassLoad && drain_q);
 
   // Check the pass
   `BHR_ASSERT_INIT(MeanFits_A, SumW + RLS_MEAN_FRAC <= RLS_MEAN_W)
+  `BHR_ASSERT_INIT(DrainFits_A, INIT_DRAIN <= Entries)
   `BHR_ASSERT_KNOWN(StartKnown_A, start_i)
   `BHR_ASSERT(FinishEndsBusy_A, finish_o && !start_i |=> !busy_o)
-  `BHR_ASSERT(WriteOnlyWhenBusy_A, write_o |-> busy_o)
+  `BHR_ASSERT(WriteOnlyWhenBusy_A, write_o |-> writing_o)
+  `BHR_ASSERT(DrainBeforeWrites_A, state_q == PassDrain |-> !write_q)
 
 endmodule

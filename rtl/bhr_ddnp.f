@@ -18,6 +18,7 @@ rtl/bhr_merge.sv
 rtl/bhr_coef_conv.sv
 rtl/bhr_coef_init.sv
 rtl/bhr_coef_access.sv
+rtl/bhr_coef_live.sv
 rtl/bhr_coef_status.sv
 rtl/bhr_coef.sv
 rtl/bhr_csr_counter.sv

@@ -37,51 +37,66 @@ module bhr_ddnp
     output logic                    pslverr_o
 );
 
-  logic                           rst_n;
+  logic                                rst_n;
 
   // Ingress to lanes
-  logic                           slot_start     [2];
-  bhr_slot_t                      slot           [2];
-  bhr_rec_t      [   NSTREAM-1:0] rec            [2];
+  logic                                slot_start       [             2];
+  bhr_slot_t                           slot             [             2];
+  bhr_rec_t       [       NSTREAM-1:0] rec              [             2];
 
   // Lanes to merge
-  logic                           win_valid      [2];
-  bhr_win_t                       win            [2];
-  logic                           llr_valid      [2];
-  logic          [ WIN_IDX_W-1:0] llr_idx        [2];
-  bhr_llr_t                       llr            [2];
-  logic          [           1:0] buf_release;
+  logic                                win_valid        [             2];
+  bhr_win_t                            win              [             2];
+  logic                                llr_valid        [             2];
+  logic           [     WIN_IDX_W-1:0] llr_idx          [             2];
+  bhr_llr_t                            llr              [             2];
+  logic           [               1:0] buf_release;
 
   // Candidate records for adaptation
   // verilator lint_off UNUSEDSIGNAL
-  // Adaptation, which consumes them, is not built yet.
-  logic                           cand_valid;
-  bhr_cand_t                      cand;
+  // Adaptation, which consumes the bits, is not built yet.
+  logic                                cand_valid;
+  bhr_cand_t                           cand;
   // verilator lint_on UNUSEDSIGNAL
+  logic           [SECTOR_END_LAT-1:0] end_valid_q;
+  logic           [         TAG_W-1:0] end_tag_q        [SECTOR_END_LAT];
 
   // Snapshots
-  logic                           snap_load;
-  logic                           snap_parity;
-  bhr_snap_t                      snap           [2];
+  logic                                snap_load;
+  logic                                snap_parity;
+  bhr_snap_t                           snap             [             2];
 
   // Registers to the datapath and bank
-  logic                           clip_erase;
-  bhr_dpctl_t                     dpctl;
-  bhr_bank_cfg_t                  bank_cfg;
-  bhr_bank_cmd_t                  bank_cmd;
-  logic                           bank_req_valid;
-  bhr_bank_req_t                  bank_req;
-  logic                           bank_req_done;
-  logic                           bank_req_err;
-  logic          [APB_DATA_W-1:0] bank_rdata;
-  logic          [      NPAT-1:0] entry_dirty;
-  logic          [      NPAT-1:0] entry_select;
-  bhr_owner_t    [      NPAT-1:0] entry_owner;
-  logic                           init_busy;
-  logic          [           2:0] status_level;
-  bhr_in_ev_t                     in_ev;
-  bhr_coef_ev_t                   coef_ev;
-  bhr_status_t                    status;
+  logic                                clip_erase;
+  bhr_dpctl_t                          dpctl;
+  bhr_bank_cfg_t                       bank_cfg;
+  bhr_bank_cmd_t                       bank_cmd;
+  logic                                bank_req_valid;
+  bhr_bank_req_t                       bank_req;
+  logic                                bank_req_done;
+  logic                                bank_req_err;
+  logic           [    APB_DATA_W-1:0] bank_rdata;
+  logic           [          NPAT-1:0] entry_dirty;
+  logic           [          NPAT-1:0] entry_select;
+  bhr_owner_t     [          NPAT-1:0] entry_owner;
+  logic                                init_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  // Adaptation and the status register do not take these yet.
+  logic                                init_done;
+  logic                                bank_busy;
+  logic                                update_hold;
+  bhr_rls_state_t                      update_source;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                bank_pending;
+  // verilator lint_off UNUSEDSIGNAL // the bank takes only the tag of a first beat
+  bhr_in_user_t                        in_user;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                sector_start;
+  logic           [         TAG_W-1:0] sector_start_tag;
+  logic           [               2:0] status_level;
+  bhr_in_ev_t                          in_ev;
+  bhr_coef_ev_t                        coef_ev;
+  bhr_status_t                         status;
 
   // Reset release
   bhr_rst_sync u_rst_sync (
@@ -122,9 +137,31 @@ module bhr_ddnp
       .coef_ev_i       (coef_ev)
   );
 
+  // Mark sector ends for the bank until adaptation drives them
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q <= '0;
+    end else begin
+      end_valid_q <= {end_valid_q[SECTOR_END_LAT-2:0], cand_valid && cand.last};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    end_tag_q[0] <= cand.tag;
+    for (int unsigned stage = 1; stage < SECTOR_END_LAT; stage++) begin
+      end_tag_q[stage] <= end_tag_q[stage-1];
+    end
+  end
+
   // Coefficient bank
-  assign status.tag  = status_tag_i;
+  // The register block does not yet report the whole pending window of a bank access, so the
+  // request stands in for it. The request covers the read and the entry take.
+  assign status.tag = status_tag_i;
   assign status.pass = status_pass_i;
+  assign bank_pending = bank_req_valid;
+  assign sector_start = snap_load;
+  assign in_user = s_axis_tuser_i;
+  assign sector_start_tag = in_user.tag;
 
   bhr_coef u_coef (
       .clk_i         (clk_i),
@@ -136,6 +173,7 @@ module bhr_ddnp
       .req_done_o    (bank_req_done),
       .req_err_o     (bank_req_err),
       .rdata_o       (bank_rdata),
+      .bank_pending_i(bank_pending),
       .entry_dirty_o (entry_dirty),
       .entry_select_o(entry_select),
       .entry_owner_o (entry_owner),
@@ -147,7 +185,22 @@ module bhr_ddnp
       .status_ready_o(status_ready_o),
       .status_i      (status),
       .status_level_o(status_level),
+      .start_valid_i (sector_start),
+      .start_tag_i   (sector_start_tag),
+      .end_valid_i   (end_valid_q[SECTOR_END_LAT-1]),
+      .end_tag_i     (end_tag_q[SECTOR_END_LAT-1]),
+      .inflight_i    (1'b0),
+      .hold_o        (update_hold),
+      .src_read_i    (1'b0),
+      .src_addr_i    ('0),
+      .src_state_o   (update_source),
+      .wb_valid_i    (1'b0),
+      .wb_pattern_i  ('0),
+      .wb_tag_i      ('0),
+      .wb_state_i    ('0),
       .init_busy_o   (init_busy),
+      .init_done_o   (init_done),
+      .busy_o        (bank_busy),
       .ev_o          (coef_ev)
   );
 
