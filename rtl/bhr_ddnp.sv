@@ -52,12 +52,9 @@ module bhr_ddnp
   bhr_llr_t                            llr              [             2];
   logic           [               1:0] buf_release;
 
-  // Candidate records for adaptation
-  // verilator lint_off UNUSEDSIGNAL
-  // Adaptation, which consumes the bits, is not built yet.
+  // Candidate records for adaptation and sector quality
   logic                                cand_valid;
   bhr_cand_t                           cand;
-  // verilator lint_on UNUSEDSIGNAL
   logic           [SECTOR_END_LAT-1:0] end_valid_q;
   logic           [         TAG_W-1:0] end_tag_q        [SECTOR_END_LAT];
 
@@ -80,14 +77,14 @@ module bhr_ddnp
   logic           [          NPAT-1:0] entry_select;
   bhr_owner_t     [          NPAT-1:0] entry_owner;
   logic                                init_busy;
-  // verilator lint_off UNUSEDSIGNAL
-  // Adaptation and the status register do not take these yet.
   logic                                init_done;
   logic                                bank_busy;
+  logic                                bank_pending;
+  // verilator lint_off UNUSEDSIGNAL
+  // Adaptation does not take these yet.
   logic                                update_hold;
   bhr_rls_state_t                      update_source;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                bank_pending;
   // verilator lint_off UNUSEDSIGNAL // the bank takes only the tag of a first beat
   bhr_in_user_t                        in_user;
   // verilator lint_on UNUSEDSIGNAL
@@ -97,6 +94,14 @@ module bhr_ddnp
   bhr_in_ev_t                          in_ev;
   bhr_coef_ev_t                        coef_ev;
   bhr_status_t                         status;
+
+  // Adaptation controls and events
+  // verilator lint_off UNUSEDSIGNAL // the adaptation unit is not connected yet
+  bhr_rls_cfg_t                        rls_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  bhr_rls_ev_t                         rls_ev;
+
+  assign rls_ev = '0;
 
   // Reset release
   bhr_rst_sync u_rst_sync (
@@ -123,7 +128,9 @@ module bhr_ddnp
       .dpctl_o         (dpctl),
       .bank_cfg_o      (bank_cfg),
       .bank_cmd_o      (bank_cmd),
+      .rls_cfg_o       (rls_cfg),
       .bank_req_valid_o(bank_req_valid),
+      .bank_pending_o  (bank_pending),
       .bank_req_o      (bank_req),
       .bank_req_done_i (bank_req_done),
       .bank_req_err_i  (bank_req_err),
@@ -132,9 +139,14 @@ module bhr_ddnp
       .entry_select_i  (entry_select),
       .entry_owner_i   (entry_owner),
       .init_busy_i     (init_busy),
+      .init_done_i     (init_done),
+      .busy_i          (bank_busy),
       .status_level_i  (status_level),
       .in_ev_i         (in_ev),
-      .coef_ev_i       (coef_ev)
+      .coef_ev_i       (coef_ev),
+      .rls_ev_i        (rls_ev),
+      .cand_valid_i    (cand_valid),
+      .cand_i          (cand)
   );
 
   // Mark sector ends for the bank until adaptation drives them
@@ -154,11 +166,8 @@ module bhr_ddnp
   end
 
   // Coefficient bank
-  // The register block does not yet report the whole pending window of a bank access, so the
-  // request stands in for it. The request covers the read and the entry take.
   assign status.tag = status_tag_i;
   assign status.pass = status_pass_i;
-  assign bank_pending = bank_req_valid;
   assign sector_start = snap_load;
   assign in_user = s_axis_tuser_i;
   assign sector_start_tag = in_user.tag;
