@@ -379,9 +379,6 @@ Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reaso
    * - Elaboration checks
      - every ``BHR_ASSERT_INIT``
      - an initial block that stops the run on a bad parameter
-   * - Adaptation tied off
-     - the write-back arms of ``bhr_coef`` and the ``read_o`` if of ``bhr_coef_access``
-     - ``wb_valid_i`` and ``inflight_i`` are 0 until the RLS unit is connected
    * - Requests never forwarded
      - the error arm and the ``field_replace`` default of ``bhr_coef_access``
      - ``bhr_csr`` answers unmapped fields and active window writes itself

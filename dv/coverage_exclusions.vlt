@@ -33,14 +33,6 @@ coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 318-319
 coverage_off -file "*rtl/bhr_merge.sv" -lines 334-336
 coverage_off -file "*rtl/bhr_merge_fifo.sv" -lines 70
 
-// Adaptation port tied off
-// wb_valid_i and inflight_i are tied to 0 until the RLS unit is connected, so the write-back
-// arms of the write port and of the owner update cannot run, and a bank access never waits
-// in AccRead. Take these out when adaptation is connected.
-coverage_off -file "*rtl/bhr_coef.sv" -lines 224-229
-coverage_off -file "*rtl/bhr_coef.sv" -lines 345-348
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 157
-
 // Requests that the registers never forward
 // bhr_csr sends a bank request only for fields 0 to 8 and never for a write to the active
 // window (csr_decode, RequestMapped_A), and answers the others itself. The error arm of the

@@ -37,71 +37,69 @@ module bhr_ddnp
     output logic                    pslverr_o
 );
 
-  logic                                rst_n;
+  logic                            rst_n;
 
   // Ingress to lanes
-  logic                                slot_start       [             2];
-  bhr_slot_t                           slot             [             2];
-  bhr_rec_t       [       NSTREAM-1:0] rec              [             2];
+  logic                            slot_start       [2];
+  bhr_slot_t                       slot             [2];
+  bhr_rec_t       [   NSTREAM-1:0] rec              [2];
 
   // Lanes to merge
-  logic                                win_valid        [             2];
-  bhr_win_t                            win              [             2];
-  logic                                llr_valid        [             2];
-  logic           [     WIN_IDX_W-1:0] llr_idx          [             2];
-  bhr_llr_t                            llr              [             2];
-  logic           [               1:0] buf_release;
+  logic                            win_valid        [2];
+  bhr_win_t                        win              [2];
+  logic                            llr_valid        [2];
+  logic           [ WIN_IDX_W-1:0] llr_idx          [2];
+  bhr_llr_t                        llr              [2];
+  logic           [           1:0] buf_release;
 
-  // Candidate records for adaptation and sector quality
-  logic                                cand_valid;
-  bhr_cand_t                           cand;
-  logic           [SECTOR_END_LAT-1:0] end_valid_q;
-  logic           [         TAG_W-1:0] end_tag_q        [SECTOR_END_LAT];
+  // Candidate records, adaptation and sector ends
+  logic                            cand_valid;
+  bhr_cand_t                       cand;
+  bhr_rls_cfg_t                    rls_cfg;
+  bhr_rls_ev_t                     rls_ev;
+  logic                            update_hold;
+  logic                            source_read;
+  logic           [       PAT_W:0] source_addr;
+  bhr_rls_state_t                  source_state;
+  logic                            wb_valid;
+  logic           [     PAT_W-1:0] wb_pattern;
+  logic           [     TAG_W-1:0] wb_tag;
+  bhr_rls_state_t                  wb_state;
+  logic                            inflight;
+  logic                            sector_end;
+  logic           [     TAG_W-1:0] sector_end_tag;
 
   // Snapshots
-  logic                                snap_load;
-  logic                                snap_parity;
-  bhr_snap_t                           snap             [             2];
+  logic                            snap_load;
+  logic                            snap_parity;
+  bhr_snap_t                       snap             [2];
 
   // Registers to the datapath and bank
-  logic                                clip_erase;
-  bhr_dpctl_t                          dpctl;
-  bhr_bank_cfg_t                       bank_cfg;
-  bhr_bank_cmd_t                       bank_cmd;
-  logic                                bank_req_valid;
-  bhr_bank_req_t                       bank_req;
-  logic                                bank_req_done;
-  logic                                bank_req_err;
-  logic           [    APB_DATA_W-1:0] bank_rdata;
-  logic           [          NPAT-1:0] entry_dirty;
-  logic           [          NPAT-1:0] entry_select;
-  bhr_owner_t     [          NPAT-1:0] entry_owner;
-  logic                                init_busy;
-  logic                                init_done;
-  logic                                bank_busy;
-  logic                                bank_pending;
-  // verilator lint_off UNUSEDSIGNAL
-  // Adaptation does not take these yet.
-  logic                                update_hold;
-  bhr_rls_state_t                      update_source;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                            clip_erase;
+  bhr_dpctl_t                      dpctl;
+  bhr_bank_cfg_t                   bank_cfg;
+  bhr_bank_cmd_t                   bank_cmd;
+  logic                            bank_req_valid;
+  bhr_bank_req_t                   bank_req;
+  logic                            bank_req_done;
+  logic                            bank_req_err;
+  logic           [APB_DATA_W-1:0] bank_rdata;
+  logic           [      NPAT-1:0] entry_dirty;
+  logic           [      NPAT-1:0] entry_select;
+  bhr_owner_t     [      NPAT-1:0] entry_owner;
+  logic                            init_busy;
+  logic                            init_done;
+  logic                            bank_busy;
+  logic                            bank_pending;
   // verilator lint_off UNUSEDSIGNAL // the bank takes only the tag of a first beat
-  bhr_in_user_t                        in_user;
+  bhr_in_user_t                    in_user;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                sector_start;
-  logic           [         TAG_W-1:0] sector_start_tag;
-  logic           [               2:0] status_level;
-  bhr_in_ev_t                          in_ev;
-  bhr_coef_ev_t                        coef_ev;
-  bhr_status_t                         status;
-
-  // Adaptation controls and events
-  // verilator lint_off UNUSEDSIGNAL // the adaptation unit is not connected yet
-  bhr_rls_cfg_t                        rls_cfg;
-  // verilator lint_on UNUSEDSIGNAL
-  bhr_rls_ev_t                         rls_ev;
-
-  assign rls_ev = '0;
+  logic                            sector_start;
+  logic           [     TAG_W-1:0] sector_start_tag;
+  logic           [           2:0] status_level;
+  bhr_in_ev_t                      in_ev;
+  bhr_coef_ev_t                    coef_ev;
+  bhr_status_t                     status;
 
   // Reset release
   bhr_rst_sync u_rst_sync (
@@ -149,22 +147,6 @@ module bhr_ddnp
       .cand_i          (cand)
   );
 
-  // Mark sector ends for the bank until adaptation drives them
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      end_valid_q <= '0;
-    end else begin
-      end_valid_q <= {end_valid_q[SECTOR_END_LAT-2:0], cand_valid && cand.last};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    end_tag_q[0] <= cand.tag;
-    for (int unsigned stage = 1; stage < SECTOR_END_LAT; stage++) begin
-      end_tag_q[stage] <= end_tag_q[stage-1];
-    end
-  end
-
   // Coefficient bank
   assign status.tag = status_tag_i;
   assign status.pass = status_pass_i;
@@ -196,17 +178,17 @@ module bhr_ddnp
       .status_level_o(status_level),
       .start_valid_i (sector_start),
       .start_tag_i   (sector_start_tag),
-      .end_valid_i   (end_valid_q[SECTOR_END_LAT-1]),
-      .end_tag_i     (end_tag_q[SECTOR_END_LAT-1]),
-      .inflight_i    (1'b0),
+      .end_valid_i   (sector_end),
+      .end_tag_i     (sector_end_tag),
+      .inflight_i    (inflight),
       .hold_o        (update_hold),
-      .src_read_i    (1'b0),
-      .src_addr_i    ('0),
-      .src_state_o   (update_source),
-      .wb_valid_i    (1'b0),
-      .wb_pattern_i  ('0),
-      .wb_tag_i      ('0),
-      .wb_state_i    ('0),
+      .src_read_i    (source_read),
+      .src_addr_i    (source_addr),
+      .src_state_o   (source_state),
+      .wb_valid_i    (wb_valid),
+      .wb_pattern_i  (wb_pattern),
+      .wb_tag_i      (wb_tag),
+      .wb_state_i    (wb_state),
       .init_busy_o   (init_busy),
       .init_done_o   (init_done),
       .busy_o        (bank_busy),
@@ -267,6 +249,30 @@ module bhr_ddnp
       .m_last_o     (m_axis_tlast_o),
       .cand_valid_o (cand_valid),
       .cand_o       (cand)
+  );
+
+  // Adaptation
+  bhr_rls u_rls (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cand_valid_i(cand_valid),
+      .cand_i      (cand),
+      .cfg_i       (rls_cfg),
+      .hold_i      (update_hold),
+      .select_i    (entry_select),
+      .dirty_i     (entry_dirty),
+      .owner_i     (entry_owner),
+      .src_read_o  (source_read),
+      .src_addr_o  (source_addr),
+      .src_state_i (source_state),
+      .wb_valid_o  (wb_valid),
+      .wb_pattern_o(wb_pattern),
+      .wb_tag_o    (wb_tag),
+      .wb_state_o  (wb_state),
+      .inflight_o  (inflight),
+      .end_valid_o (sector_end),
+      .end_tag_o   (sector_end_tag),
+      .ev_o        (rls_ev)
   );
 
 endmodule
