@@ -37,7 +37,7 @@ coverage_off -file "*rtl/bhr_merge_fifo.sv" -lines 70
 // bhr_csr sends a bank request only for fields 0 to 8 and never for a write to the active
 // window (csr_decode, RequestMapped_A), and answers the others itself. The error arm of the
 // access and the default arm of field_replace are defensive.
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 105
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 104
 coverage_off -file "*rtl/bhr_coef_access.sv" -lines 153
 
 // Unused state encodings
@@ -79,7 +79,7 @@ coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 89-90
 // rails and fails when any of the three saturating returns wraps instead. The BACKWARD arms are
 // the whole path of the two backward engines of a lane. lane_random fails when any of the
 // first three returns of min4 returns another input.
-coverage_off -file "*rtl/bhr_coef_access.sv" -lines 76-85
+coverage_off -file "*rtl/bhr_coef_access.sv" -lines 75-84
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 73-74
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 76-77
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 86-87

@@ -60,7 +60,6 @@ module bhr_coef_access
   bhr_rls_state_t entry_q;
 
   logic request_err;
-  logic took_q;
   logic entry_select;
   logic entry_dirty;
   logic entry_firmware;
@@ -132,6 +131,7 @@ module bhr_coef_access
   // Take the entry for firmware in the read cycle
   assign take_o = read_o && req_q.write;
   assign take_pattern_o = req_q.pattern;
+  assign took_o = take_o && entry_dirty && !entry_firmware;
 
   // Merge the strobed bytes into the field image
   always_comb begin
@@ -175,15 +175,9 @@ module bhr_coef_access
     if (!rst_ni) begin
       state_q <= AccIdle;
       err_q   <= 1'b0;
-      took_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       err_q   <= err_d;
-      if (state_q == AccIdle) begin
-        took_q <= 1'b0;
-      end else if (take_o) begin
-        took_q <= entry_dirty && !entry_firmware;
-      end
     end
   end
 
@@ -212,9 +206,6 @@ module bhr_coef_access
   assign write_o = state_q == AccWrite;
   assign write_addr_o = {shadow_q, req_q.pattern};
   assign write_state_o = entry_q;
-
-  // Count a discarded sector change in the completing cycle, the one after done
-  assign took_o = state_q == AccRelease && took_q;
 
   assign idle_o = state_q == AccIdle || state_q == AccRelease;
 

@@ -119,7 +119,7 @@ An access is taken when ``req_valid_i`` is high, the access unit is idle and no 
    * - ``AccIdle``
      - Capture the request
    * - ``AccRead``
-     - Wait until ``inflight_i`` is low, then read the source copy. A read of the active window reads the active copy, a read of the shadow window reads the shadow copy of a dirty entry and the active copy of a clean one. A write reads the shadow copy when the entry is dirty and owned by firmware, and the active copy otherwise. In the read cycle a write marks the entry dirty and owned by firmware, and notes whether a sector owned the dirty entry
+     - Wait until ``inflight_i`` is low, then read the source copy. A read of the active window reads the active copy, a read of the shadow window reads the shadow copy of a dirty entry and the active copy of a clean one. A write reads the shadow copy when the entry is dirty and owned by firmware, and the active copy otherwise. In the read cycle a write marks the entry dirty and owned by firmware, and counts ``fw_took_entry`` when a sector owned the dirty entry. The register block adds it to ``FW_TOOK_COUNT`` in the completing cycle of the transfer
    * - ``AccModify``
      - Take the field from the RAM data. A read returns it. A write merges the strobed bytes of ``wdata`` into the 32-bit image of the field and keeps the low bits of the result
    * - ``AccWrite``
@@ -129,7 +129,7 @@ An access is taken when ``req_valid_i`` is high, the access unit is idle and no 
    * - ``AccRespond``
      - Pulse ``req_done_o``
    * - ``AccRelease``
-     - Ignore ``req_valid_i`` for one cycle, so that the register block can end the APB transfer in the done cycle or in the cycle after it. This is the completing cycle of the transfer, and a write that took a sector's entry counts ``fw_took_entry`` here
+     - Ignore ``req_valid_i`` for one cycle, so that the register block can end the APB transfer in the done cycle or in the cycle after it.
 
 Waiting for ``inflight_i`` to fall means that every update issued before the access has written back and converted before the access reads. No update issues while ``bank_pending_i`` is high, so the wait is at most 36 cycles, and no write-back or source read meets the access. No status is applied while the access is pending either, so the entry the access takes cannot be committed or rolled back under it.
 
