@@ -374,7 +374,7 @@ Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reaso
      - Where
      - Reason
    * - Simulation-only checkers
-     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge``
+     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_coef_live``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge``
      - reference models and assertion signals, not built into the netlist
    * - Elaboration checks
      - every ``BHR_ASSERT_INIT``

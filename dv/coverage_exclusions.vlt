@@ -10,6 +10,7 @@ coverage_off -file "*/dv/*"
 coverage_off -file "*rtl/bhr_bmu.sv" -lines 115-138
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 206-248
 coverage_off -file "*rtl/bhr_coef.sv" -lines 468-481
+coverage_off -file "*rtl/bhr_coef_live.sv" -lines 73-101
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227
 coverage_off -file "*rtl/bhr_lane.sv" -lines 340-406
 coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 176-211

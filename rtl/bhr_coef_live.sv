@@ -70,4 +70,34 @@ module bhr_coef_live
       start_valid_i && !(end_valid_i && end_tag_i == start_tag_i) |-> live_q[start_tag_i] != LiveMax)
   `BHR_ASSERT(NoLiveUnderflow_A, end_valid_i |-> live_q[end_tag_i] != '0)
 
+`ifndef SYNTHESIS
+  // Check that sectors end in the order they started, which the wait counts rely on
+  localparam int unsigned OrderDepth = 32;
+  localparam int unsigned OrderW = $clog2(OrderDepth);
+
+  logic [ TAG_W-1:0] order_tag_q  [OrderDepth];
+  logic [OrderW-1:0] order_head_q;
+  logic [OrderW-1:0] order_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q <= '0;
+      order_tail_q <= '0;
+    end else begin
+      if (start_valid_i) begin
+        order_tag_q[order_tail_q] <= start_tag_i;
+        order_tail_q <= order_tail_q + 1'b1;
+      end
+      if (end_valid_i) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+    end
+  end
+
+  `BHR_ASSERT(
+      EndsInStartOrder_A,
+      end_valid_i |-> order_head_q != order_tail_q && order_tag_q[order_head_q] == end_tag_i)
+  `BHR_ASSERT(OrderRoom_A, start_valid_i |-> order_tail_q + 1'b1 != order_head_q)
+`endif
+
 endmodule

@@ -234,6 +234,8 @@ Assertions
      - No status changes an entry while an update is in flight, an access is pending or under way, or a sector entry is still being converted
    * - ``NoLiveOverflow_A``, ``NoLiveUnderflow_A``
      - The live count of a tag stays within ``LIVE_W`` bits, and no sector ends that has not started
+   * - ``EndsInStartOrder_A``
+     - Sectors end in the order they started, with the tags they started with (simulation only)
    * - ``NoOverflow_A``, ``NoUnderflow_A``, ``LevelInRange_A``, ``PopOnlyAfterWait_A``
      - Status queue bounds, and no status leaves before its wait count is zero
    * - ``NoRamCollision_A``
