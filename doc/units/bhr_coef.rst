@@ -200,7 +200,7 @@ A status whose tag owns no dirty entry is dropped and counted in ``status_droppe
 
 A status must wait for the sectors of its tag that are still in the block. ``bhr_coef_live`` counts, per tag, the sectors that have started (``start_valid_i``) and not yet ended (``end_valid_i``). When a status is accepted, its queue entry takes the live count of its tag at the start of that cycle, less one when a sector of the tag ends in the same cycle. Every later end of the tag counts the entry down, and a count at zero stays there. Sectors leave the block in the order they entered it, so the ends that count an entry down are those of the sectors it waits for.
 
-The head status is ready in a cycle when its count is zero at the start of the cycle and ``bank_pending_i`` is low. The queue shifts on the cycle after an application, so the head is always accepted before, and its predecessor applied before, the cycle it is judged in. While the head is ready, ``hold_o`` keeps updates from issuing. The status is applied in the first ready cycle with ``inflight_i`` low, and its effect is visible from the next cycle. With no sector of its tag live and nothing in flight, a status accepted in cycle a is applied in cycle a + 1.
+The head status is ready in a cycle when its count is zero at the start of the cycle and ``bank_pending_i`` is low. The queue shifts at the end of an application cycle, so the head was always accepted, and its predecessor applied, before the cycle it is judged in. While the head is ready, ``hold_o`` keeps updates from issuing. The status is applied in the first ready cycle with ``inflight_i`` low, and its effect is visible from the next cycle. With no sector of its tag live and nothing in flight, a status accepted in cycle a is applied in cycle a + 1.
 
 Note that a head status that waits for a long sector holds the statuses behind it, so the queue can fill and ``status_ready_o`` stays low until that sector ends.
 
@@ -289,4 +289,4 @@ Timing
    * - ``snap_load_i`` to ``snap_o``
      - 1
 
-Synthesized alone at the slow corner, the unit meets 600 MHz with 540 ps of worst setup slack (39,367 cells). ``hold_o`` and ``busy_o`` are combinational from ``inflight_i`` and ``bank_pending_i``, and the snapshot registers load from ``snap_load_i`` and ``snap_parity_i`` with a deep fan-out, so the drivers of these inputs should be registers.
+Synthesized alone at the slow corner, the unit meets 600 MHz with 536 ps of worst setup slack (39,557 cells). ``hold_o`` and ``busy_o`` are combinational from ``inflight_i`` and ``bank_pending_i``, and the snapshot registers load from ``snap_load_i`` and ``snap_parity_i`` with a deep fan-out, so the drivers of these inputs should be registers.
