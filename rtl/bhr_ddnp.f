@@ -15,6 +15,11 @@ rtl/bhr_lane_llr.sv
 rtl/bhr_lane.sv
 rtl/bhr_merge_fifo.sv
 rtl/bhr_merge.sv
+rtl/bhr_rls_pp.sv
+rtl/bhr_rls_csa.sv
+rtl/bhr_rls_add.sv
+rtl/bhr_rls_delay.sv
+rtl/bhr_rls_recip.sv
 rtl/bhr_rls_math.sv
 rtl/bhr_coef_conv.sv
 rtl/bhr_coef_init.sv
