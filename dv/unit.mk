@@ -9,6 +9,6 @@ UNIT_TESTS := \
   lane_corners:tb_lane:+profile=corners,+lane=1,+seed=204 \
   lane_reset:tb_lane:+profile=reset,+lane=0,+seed=205
 UNIT_TESTS += \
-  rls_math_random:tb_rls_math:+test=random,+seed=301,+updates=20000 \
+  rls_math_random:tb_rls_math:+test=random,+seed=301,+updates=200000 \
   rls_math_corners:tb_rls_math:+test=corners,+seed=302 \
-  rls_math_stream:tb_rls_math:+test=stream,+seed=303,+updates=40000
+  rls_math_stream:tb_rls_math:+test=stream,+seed=303,+updates=200000

@@ -20,6 +20,8 @@ rtl/bhr_rls_csa.sv
 rtl/bhr_rls_add.sv
 rtl/bhr_rls_delay.sv
 rtl/bhr_rls_recip.sv
+rtl/bhr_rls_gain.sv
+rtl/bhr_rls_pupdate.sv
 rtl/bhr_rls_math.sv
 rtl/bhr_coef_conv.sv
 rtl/bhr_coef_init.sv
