@@ -11,4 +11,7 @@ UNIT_TESTS := \
 UNIT_TESTS += \
   rls_random:tb_rls:+profile=random,+seed=301,+cycles=100000 \
   rls_runs:tb_rls:+profile=runs,+seed=302,+cycles=60000 \
-  rls_reset:tb_rls:+profile=reset,+seed=303,+cycles=100000
+  rls_reset:tb_rls:+profile=reset,+seed=303,+cycles=100000 \
+  rls_math_random:tb_rls_math:+test=random,+seed=301,+updates=200000 \
+  rls_math_corners:tb_rls_math:+test=corners,+seed=302 \
+  rls_math_stream:tb_rls_math:+test=stream,+seed=303,+updates=200000
