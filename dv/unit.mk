@@ -14,4 +14,7 @@ UNIT_TESTS += \
   rls_reset:tb_rls:+profile=reset,+seed=303,+cycles=100000 \
   rls_math_random:tb_rls_math:+test=random,+seed=301,+updates=200000 \
   rls_math_corners:tb_rls_math:+test=corners,+seed=302 \
-  rls_math_stream:tb_rls_math:+test=stream,+seed=303,+updates=200000
+  rls_math_stream:tb_rls_math:+test=stream,+seed=303,+updates=200000 \
+  csr_map:tb_csr:+test=map,+seed=301 \
+  csr_counters:tb_csr:+test=counters,+seed=302,+cycles=4000 \
+  csr_quality:tb_csr:+test=quality,+seed=303,+cycles=20000
