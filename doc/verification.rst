@@ -374,17 +374,11 @@ Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reaso
      - Where
      - Reason
    * - Simulation-only checkers
-     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge``
+     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_coef_live``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge``
      - reference models and assertion signals, not built into the netlist
    * - Elaboration checks
      - every ``BHR_ASSERT_INIT``
      - an initial block that stops the run on a bad parameter
-   * - Adaptation tied off
-     - the sector update arms of ``bhr_coef``
-     - ``update_valid`` is 0 until the RLS unit exists
-   * - Waits only adaptation causes
-     - the ``read_o`` and ``write_ready_i`` ifs of ``bhr_coef_access``
-     - the bank's ports are always ready to an access without sector updates
    * - Requests never forwarded
      - the error arm and the ``field_replace`` default of ``bhr_coef_access``
      - ``bhr_csr`` answers unmapped fields and active window writes itself
