@@ -350,7 +350,7 @@ An initialization pass runs after every reset and on ``CMD.INIT``. It loads both
 * M0 = (g0 a[k] + g1 a[k-1] + g2 a[k-2]) * 2^14 for the bits p[0], p[1], p[2], and likewise M1 from p[1], p[2], p[3] and M2 from p[2], p[3], p[4], with g from ``PR_TARGET``;
 * T1 = T2 = 0, VAR = ``INIT_VAR``, P11 = P22 = ``INIT_DELTA``, P12 = 0.
 
-The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle, so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
+The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle (c+1 for a pass commanded in cycle c, before the drain), so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
 
 The pass after reset holds ``STATUS.INIT_BUSY`` for 66 cycles. A pass commanded by ``CMD.INIT`` in cycle c first drains the adaptation pipeline: ``STATUS.INIT_BUSY`` is high in cycles c+1 to c + ``INIT_DRAIN`` + 66 (c+1 to c+106), no update issues in these cycles, and every update issued before c+1 reaches the bank before the pass writes it. The pass acts on the entry state in its last cycle. The entries that are dirty and owned by a sector at the start of that cycle are counted in ``DISCARD_COUNT``, and from the next cycle every entry holds the initial values, is clean, has select 0 and is owned by firmware. Statuses accepted before the command are still applied during the pass, against the entry state as it was, and the last cycle of the pass then overrides the state they changed. ``CMD.INIT`` written while a pass runs restarts it, drain included, from the cycle after the write.
 
@@ -708,8 +708,8 @@ Requests that meet
      - The check sees the bank before the status or command. No update issues in a cycle in which a status is applied
    * - Two candidates of one pattern within 32 cycles
      - The later one is skipped and counted in ``SKIP_COUNT``
-   * - A write-back and a status for its tag in one cycle
-     - Only possible for a sector that started after the status was accepted. The status sees the entry as it was before the write-back
+   * - A write-back and a status in one cycle
+     - Cannot happen, because a status is applied only in a cycle with no update in flight
    * - ``CMD.INIT`` with updates in flight
      - The updates land, the pass then overwrites them, and the sector-owned entries it finds dirty are counted in ``DISCARD_COUNT``
    * - ``CMD.CLEAR_STATS`` in the cycle of an event
