@@ -161,6 +161,8 @@ package bhr_adapt_pkg;
     // Record every update in the cycle it issues
     task watch_updates();
       forever begin
+        logic [2:0][7:0] samples;
+        int sample[3];
         @(negedge vif.clk_i);
         #(SAMPLE_DELAY);
         if (vif.rst_ni !== 1'b1) continue;
@@ -170,9 +172,13 @@ package bhr_adapt_pkg;
           if ($isunknown({probe.pattern, probe.tag, probe.samples, probe.forget_k})) begin
             collector.error("an issued update has unknown bits");
           end
+
+          // Copy the samples first, because a select of a virtual interface's packed array inside
+          // $signed printed the whole vector in one simulator.
+          samples = probe.samples;
+          for (int age = 0; age < 3; age++) sample[age] = int'($signed(samples[age]));
           $fwrite(update_fd, "%0d %0d %0d %0d %0d %0d %0d\n", env.cycle, probe.tag, probe.pattern,
-                  $signed(probe.samples[0]), $signed(probe.samples[1]), $signed(probe.samples[2]),
-                  probe.forget_k);
+                  sample[0], sample[1], sample[2], probe.forget_k);
           updates_seen++;
         end
       end
