@@ -442,3 +442,108 @@ The testbench ``tb_accuracy`` loads the bank through the shadow window (M = m * 
      - 0
 
 Each figure is printed on a ``make accuracy`` line with its limit, and a miss fails the target. A difference from the integer model names the sector, the first bit and both values, and is a fault in the RTL or in the model, which you settle against *Interface specification*. The run takes under a minute. The simulation log is ``build/acc_sim/sim.log``, and ``ACCURACY_ARGS`` passes options to ``dv/acc/run_accuracy.py`` (for example ``--seed``).
+
+Adaptation measurement
+----------------------
+
+``make adaptation`` trains the RTL's bank on four sectors with known bits and checks the result against the specification's adaptation target. The learned bank must give at least 25% fewer bit errors than one shared predictor set, and its taps must lie within 0.05 of a double-precision RLS fed the same updates.
+
+The runner ``dv/adapt/run_adaptation.py`` writes four 40,960-bit training sectors (seeds 4000 to 4003, tags 0 to 3, training flag and known bits set) and draws ten 40,960-bit test sectors (seeds 4100 to 4109) with ``dv/py/channel.py``. The channel is the one of the accuracy measurement, with transition jitter, width variation and baseline pops. The sectors are written to ``build/adaptation/sectors`` on every run.
+
+The testbench ``tb_adapt`` starts the bank pattern-independent. It writes ``PR_TARGET`` with the channel target (16, 32, 16), ``INIT_VAR`` with the variance of the training samples about the target response, and ``INIT_DELTA`` with its reset value, then issues ``CMD.INIT`` and reads the whole active bank back. Every pattern then holds the ideal means, zero taps, one variance and P = delta I. It sets ``LLR_SCALE`` as the accuracy measurement does and writes ``ADAPT_CTRL`` with ``TRAIN_EN`` set and ``FORGET_K`` 10 (threshold and margin keep their reset values). Each training sector is then streamed with output ready held high. After its last output beat the testbench returns a pass for its tag and waits until ``STATUS`` shows an empty status queue and nothing busy, so that every entry is clean before the next sector starts and each pattern's updates form one chain across the four sectors. Once the last pass is applied, the testbench reads the active bank and the adaptation counters.
+
+Every issued update is recorded with its cycle, tag, pattern, samples and K. The testbench reads them from five signals that the adaptation unit keeps for this purpose (``issue_valid``, ``issue_pattern``, ``issue_tag``, ``issue_samples`` and ``issue_forget_k`` of ``u_dut.u_rls``), in the cycle the update issues. The dumps go to ``build/adaptation/dump``.
+
+The runner replays the recorded updates, pattern by pattern in issue order, through the double-precision RLS of ``dv/py/rls.py``. It starts from the values of *Interface specification*, section *Initialization*, converted from the field formats. That model is written from section *RLS arithmetic* with exact arithmetic: the true inverse correlation P (the bank holds P times 2^K), lambda = 1 - 2^-K, and the same divergence tests. ``python3 dv/py/rls.py --selftest`` checks it against the closed-form exponentially weighted least-squares taps, means and variance. The runner then detects the test sectors with the integer detector of ``dv/py/detector.py``, once with the learned bank converted as in section *Coefficient conversion* and once with one shared predictor set. That set is the least-squares fit of ``channel.estimate_bank`` with one tap pair and one variance for all patterns on the same four training sectors, rounded to the detector codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Limit
+   * - Bit errors on the test sectors, learned bank against the shared set
+     - at least 25% fewer
+   * - Largest difference of T1 or T2 from the double-precision RLS, any pattern
+     - 0.05
+   * - Divergences, in ``DIVERGE_COUNT``, ``ERROR.DIVERGENCE`` and the double-precision RLS
+     - 0
+   * - Updates of each pattern
+     - at least 1
+   * - Raw bit-error rate of the test sectors with the learned bank
+     - 3 x 10^-3 to 3 x 10^-2
+   * - Initial bank fields that differ from *Initialization*
+     - 0
+   * - Patterns whose recorded updates differ from ``UPDATE_COUNT``
+     - 0
+   * - Recorded updates with another K, or that are not candidates of their training sector in order
+     - 0
+   * - Cycles between two issues of one pattern
+     - at least 33
+   * - Entries left dirty, statuses dropped
+     - 0
+
+Each figure is printed on a ``make adaptation`` line with its limit, together with the skip counters and the spread of the learned taps, and any miss, run error or missing dump fails the target. The simulation log is ``build/adapt_sim/sim.log``. ``ADAPTATION_ARGS`` passes options to the runner (``--forget-k``, ``--training-seed``, ``--test-seed``).
+
+FORGET_K 10 was chosen on a separate set of sectors (training seeds 5000 to 5003, test seeds 6000 to 6009) with ``ADAPTATION_ARGS="--forget-k K --training-seed 5000 --test-seed 6000"``. On this channel the least-squares T1 of eleven transition patterns lies between 1 and 1.7, so with K of 8 or 9 their taps reach one within four sectors and those updates diverge as section *RLS arithmetic* requires. With K of 11 or 12 a pattern's roughly 1,300 updates leave about half of the initial means and variance in place (0.53 at K = 11), and the gain shrinks. K = 10 is the only value without divergences that meets the target.
+
+.. list-table:: Choice of K, training seeds 5000 to 5003
+   :header-rows: 1
+
+   * - K
+     - Divergences (RTL)
+     - Fewer errors than the shared set
+     - Largest tap difference
+   * - 8
+     - 573
+     - 50.4%
+     - 0.0104
+   * - 9
+     - 34
+     - 54.6%
+     - 0.0040
+   * - 10
+     - 0
+     - 41.8%
+     - 0.0007
+   * - 11
+     - 0
+     - 11.9%
+     - 0.0007
+   * - 12
+     - 0
+     - -17.1% (more errors)
+     - 0.0006
+
+Results
+~~~~~~~
+
+``make adaptation`` with the default seeds and K = 10 gives the following figures, the same with ``SIM=verilator``. The run takes about 35 s, of which 15 s are simulation (40 s under Verilator, after a build of about six minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+   * - Bit errors on 409,600 test bits, learned bank
+     - 5,382 (1.31 x 10^-2)
+     -
+   * - Bit errors, one shared predictor set
+     - 9,008 (2.20 x 10^-2)
+     -
+   * - Fewer errors with the learned bank
+     - 40.3%
+     - at least 25%
+   * - Largest tap difference from the double-precision RLS
+     - 0.00087 (T1 of pattern 30)
+     - 0.05
+   * - Divergences
+     - 0
+     - 0
+   * - Updates per pattern
+     - 1,114 to 1,361 (41,192 in all)
+     - at least 1
+   * - Candidates skipped for an update in flight
+     - 40,720 (owner and hold skips 0)
+     -
