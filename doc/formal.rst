@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Two units carry formal proofs: the recursion engine ``bhr_lane_acs``, whose modular metrics must stay within half their range, and the merge ``bhr_merge``, which must hand every LLR to the output once and in order. Each proof drives the unchanged RTL from a harness in ``formal/`` and runs under SymbiYosys, which reads the sources through Yosys's slang front end. The same harnesses also run in the simulator with random stimulus, where every property is a concurrent assertion.
+Three units carry formal proofs: the recursion engine ``bhr_lane_acs``, whose modular metrics must stay within half their range, the merge ``bhr_merge``, which must hand every LLR to the output once and in order, and the issue check ``bhr_rls_issue`` of the adaptation pipeline, which must never let two updates of one pattern be in flight. Each proof drives the unchanged RTL from a harness in ``formal/`` and runs under SymbiYosys, which reads the sources through Yosys's slang front end. The same harnesses also run in the simulator with random stimulus, where every property is a concurrent assertion.
 
 Running the proofs
 ------------------
@@ -17,7 +17,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - ``formal-proofs``
      - Runs every task of every ``formal/*.sby`` file through ``formal/run_proofs.sh``, each task in its own work folder under ``build/formal/proofs``. The target fails on any task that ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR), and when SymbiYosys is missing.
    * - ``formal-sim``
-     - Builds and runs the two harness testbenches in the simulator chosen by ``SIM``, judged like every other test (see *Tools*, section Tests). Logs are in ``build/formal/sim/``.
+     - Builds and runs the harness testbenches in the simulator chosen by ``SIM``, judged like every other test (see *Tools*, section Tests). Logs are in ``build/formal/sim/``.
    * - ``FORMAL_JOBS``
      - Tasks run at a time, 2 by default
    * - ``SBY``
@@ -25,7 +25,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - ``SEED``
      - Seed of the simulator runs
 
-Every task stops after 290 seconds and then fails. With two jobs the proofs take 14 to 17 minutes, depending on the load of the machine.
+Every task stops after 290 seconds and then fails. With two jobs the proofs take 15 to 19 minutes, depending on the load of the machine.
 
 Recursion engine
 ----------------
@@ -191,6 +191,40 @@ The merge at its real size is too large for an unbounded proof with these engine
 
 Note that the merge relies on the slot spacing. With descriptors of one lane in consecutive cycles its descriptor queue of four overflows (``DescRoom_A``). Any spacing of two cycles or more passes in simulation.
 
+Issue check
+-----------
+
+The issue check decides in one cycle whether the chosen candidate issues an update, by the rules of *Interface specification*, section *Issue*. The proof runs the unchanged ``bhr_rls_issue`` at its real size (32 patterns, 4-bit tags, ``ADAPT_WB_LAT`` = 32, ``ADAPT_FLIGHT`` = 36), since the unit has no parameters and its state is small. Every input is free in every cycle: the candidate (valid, pattern, tag, samples, controls), ``hold_i`` and the select, dirty and owner state of all 32 entries. Nothing ties the entry state of a pattern in flight, and a reset may come in any cycle after the first, which must be one.
+
+The harness keeps its own count of the cycles since the last issue of each pattern and of any pattern, and applies the rules to each candidate.
+
+.. list-table:: Properties of the issue check
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Property
+   * - ``OnePerPattern_A``
+     - No update of a pattern issues while an earlier update of the same pattern issued in one of the last ``ADAPT_WB_LAT`` cycles, so no two updates of one pattern are in flight
+   * - ``NoIssueOnHold_A``
+     - No update issues while ``hold_i`` is high
+   * - ``NoIssueForeign_A``
+     - No update issues for a pattern that is dirty and owned by firmware or by another tag
+   * - ``IssueExact_A``
+     - A candidate issues exactly when it is valid and none of the three rules above skips it
+   * - ``SourceCopy_A``
+     - The RAM is read exactly in an issue cycle, at ``{copy, pattern}`` of the candidate, where the copy is the shadow (not select) for a dirty entry and the active one (select) for a clean entry
+   * - ``InFlight_A``
+     - ``inflight_o`` is high exactly in the ``ADAPT_FLIGHT`` cycles after an issue
+   * - ``UpdateHanded_A``
+     - The arithmetic gets an update exactly in the cycle after each issue, with the pattern, tag, samples and controls of the issued candidate. The unit has a single issue output, so at most one update issues a cycle.
+   * - ``EventsExact_A``
+     - The events of the check show, one cycle later, exactly the outcome of the rules and the candidate's pattern
+   * - ``TimersExact_A``
+     - The hazard timers, busy bits and flight timer equal what the harness's counts give
+
+``TimersExact_A`` is the invariant that makes the proof inductive. It reads the unit's timers by hierarchical name. The task ``prove`` is an unbounded proof by k-induction of depth 1, which took 5 s. The task ``cover`` (depth 38) reaches an issue from the shadow copy, an owner skip, a hold skip, a pattern skipped in the last cycle of its busy window and issued in the next (step 34) and the last cycle in flight (step 37), in 60 to 70 s.
+
 Simulation of the same properties
 ---------------------------------
 
@@ -206,8 +240,10 @@ The harnesses are written so that the formal tools read immediate assertions and
      - Four engines, forward and backward, at the full size and at the proof size. Costs are random, at the caps, or marching (the cap on every pattern with one bit set, moving one place a step), which drives both bounds. Starts come as lane slots or at random, with chained starts. The test fails unless both reduced engines reach both bounds.
    * - ``tb_merge_check``
      - Two harnesses, with slot spacings of 64 and 2. Random phases vary how often lanes hand descriptors, empty positions, short windows and output stalls. The test drains at the end and fails if a window is left or if fewer than 100 windows or 50 watched bits left a harness.
+   * - ``tb_rls_issue_check``
+     - One harness. Random phases vary the rate of candidates, the number of patterns they use (1, 2, 4 or 32), the tags, bursts of ``hold_i``, how often entries change and how many are dirty or owned by the candidate's tag, with an occasional reset. The test fails unless it reaches every corner of the cover task.
 
-Both take ``+cycles=N`` (200,000 in ``make formal``) and ``+seed=N``.
+Each takes ``+cycles=N`` (200,000 in ``make formal``) and ``+seed=N``.
 
 What is not proved
 ------------------
@@ -216,3 +252,4 @@ What is not proved
 - The engine is proved at reduced width. The full width rests on the same argument, the elaboration checks and simulation.
 - A chained start is proved from metrics the engine itself reaches, not from a second engine.
 - The branch metric unit, the alpha buffer and the LLR former are outside these proofs.
+- The issue proof takes the candidate and ``hold_i`` as free inputs. The candidate rules of ``bhr_rls_cand``, the RLS arithmetic and the logic that forms ``hold_i`` are outside it.

@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 38
+timeout 290
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc boolector
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_rls_issue.sv bhr_rls_issue_check.sv --top bhr_rls_issue_check
+prep -top bhr_rls_issue_check
+
+[files]
+../rtl/bhr_pkg.sv
+../rtl/lib/bhr_assert.svh
+../rtl/bhr_rls_issue.sv
+bhr_rls_issue_check.sv

@@ -1,0 +1,2 @@
+formal/bhr_rls_issue_check.sv
+formal/tb_rls_issue_check.sv
