@@ -12,3 +12,7 @@ UNIT_TESTS += \
   rls_random:tb_rls:+profile=random,+seed=301,+cycles=100000 \
   rls_runs:tb_rls:+profile=runs,+seed=302,+cycles=60000 \
   rls_reset:tb_rls:+profile=reset,+seed=303,+cycles=100000
+UNIT_TESTS += \
+  csr_map:tb_csr:+test=map,+seed=401 \
+  csr_counters:tb_csr:+test=counters,+seed=402,+cycles=4000 \
+  csr_quality:tb_csr:+test=quality,+seed=403,+cycles=20000
