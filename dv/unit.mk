@@ -13,6 +13,10 @@ UNIT_TESTS += \
   rls_runs:tb_rls:+profile=runs,+seed=302,+cycles=60000 \
   rls_reset:tb_rls:+profile=reset,+seed=303,+cycles=100000
 UNIT_TESTS += \
+  rls_math_random:tb_rls_math:+test=random,+seed=501,+updates=200000 \
+  rls_math_corners:tb_rls_math:+test=corners,+seed=502 \
+  rls_math_stream:tb_rls_math:+test=stream,+seed=503,+updates=200000
+UNIT_TESTS += \
   csr_map:tb_csr:+test=map,+seed=401 \
   csr_counters:tb_csr:+test=counters,+seed=402,+cycles=4000 \
   csr_quality:tb_csr:+test=quality,+seed=403,+cycles=20000

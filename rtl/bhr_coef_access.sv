@@ -21,11 +21,10 @@ module bhr_coef_access
     input logic [NPAT-1:0] select_i,
     input logic [NPAT-1:0] dirty_i,
     input logic [NPAT-1:0] firmware_i,
-    input logic [NPAT-1:0] pattern_busy_i,
+    input logic            inflight_i,
 
     output logic                       read_o,
     output logic           [AddrW-1:0] read_addr_o,
-    input  logic                       read_ready_i,
     input  bhr_rls_state_t             read_state_i,
 
     output logic             take_o,
@@ -35,7 +34,6 @@ module bhr_coef_access
     output logic                       write_o,
     output logic           [AddrW-1:0] write_addr_o,
     output bhr_rls_state_t             write_state_o,
-    input  logic                       write_ready_i,
     input  logic                       converted_i,
 
     output logic idle_o
@@ -126,7 +124,8 @@ module bhr_coef_access
     end
   end
 
-  assign read_o = state_q == AccRead && read_ready_i && !pattern_busy_i[req_q.pattern];
+  // Read once nothing is in flight, so that every update issued before the access is in the bank
+  assign read_o = state_q == AccRead && !inflight_i;
   assign read_addr_o = {source_copy, req_q.pattern};
 
   // Take the entry for firmware in the read cycle
@@ -160,11 +159,7 @@ module bhr_coef_access
         end
       end
       AccModify: state_d = req_q.write ? AccWrite : AccRespond;
-      AccWrite: begin
-        if (write_ready_i) begin
-          state_d = AccConvert;
-        end
-      end
+      AccWrite: state_d = AccConvert;
       AccConvert: begin
         if (converted_i) begin
           state_d = AccRespond;

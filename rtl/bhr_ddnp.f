@@ -15,6 +15,13 @@ rtl/bhr_lane_llr.sv
 rtl/bhr_lane.sv
 rtl/bhr_merge_fifo.sv
 rtl/bhr_merge.sv
+rtl/bhr_rls_pp.sv
+rtl/bhr_rls_csa.sv
+rtl/bhr_rls_add.sv
+rtl/bhr_rls_delay.sv
+rtl/bhr_rls_recip.sv
+rtl/bhr_rls_gain.sv
+rtl/bhr_rls_pupdate.sv
 rtl/bhr_rls_math.sv
 rtl/bhr_rls_cand.sv
 rtl/bhr_rls_issue.sv
@@ -22,6 +29,7 @@ rtl/bhr_rls.sv
 rtl/bhr_coef_conv.sv
 rtl/bhr_coef_init.sv
 rtl/bhr_coef_access.sv
+rtl/bhr_coef_live.sv
 rtl/bhr_coef_status.sv
 rtl/bhr_coef.sv
 rtl/bhr_csr_adder.sv
