@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-Three units carry formal proofs: the recursion engine ``bhr_lane_acs``, whose modular metrics must stay within half their range, the merge ``bhr_merge``, which must hand every LLR to the output once and in order, and the issue check ``bhr_rls_issue`` of the adaptation pipeline, which must never let two updates of one pattern be in flight. Each proof drives the unchanged RTL from a harness in ``formal/`` and runs under SymbiYosys, which reads the sources through Yosys's slang front end. The same harnesses also run in the simulator with random stimulus, where every property is a concurrent assertion.
+Four units carry formal proofs: the recursion engine ``bhr_lane_acs``, whose modular metrics must stay within half their range, the merge ``bhr_merge``, which must hand every LLR to the output once and in order, the issue check ``bhr_rls_issue`` of the adaptation pipeline, which must never let two updates of one pattern be in flight, and the coefficient bank ``bhr_coef``, whose committed copy may change only by a commit or an initialization pass. Each proof drives the unchanged RTL from a harness in ``formal/`` and runs under SymbiYosys, which reads the sources through Yosys's slang front end. The same harnesses also run in the simulator with random stimulus, where every property is a concurrent assertion.
 
 Running the proofs
 ------------------
@@ -25,7 +25,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - ``SEED``
      - Seed of the simulator runs
 
-Every task stops after 290 seconds and then fails. With two jobs the proofs take 15 to 19 minutes, depending on the load of the machine.
+Every task stops after 290 seconds and then fails. With two jobs the proofs take 15 to 19 minutes, depending on the load of the machine. The issue and bank proofs add about a minute.
 
 Recursion engine
 ----------------
@@ -223,7 +223,66 @@ The harness keeps its own count of the cycles since the last issue of each patte
    * - ``TimersExact_A``
      - The hazard timers, busy bits and flight timer equal what the harness's counts give
 
-``TimersExact_A`` is the invariant that makes the proof inductive. It reads the unit's timers by hierarchical name. The task ``prove`` is an unbounded proof by k-induction of depth 1, which took 5 s. The task ``cover`` (depth 38) reaches an issue from the shadow copy, an owner skip, a hold skip, a pattern skipped in the last cycle of its busy window and issued in the next (step 34) and the last cycle in flight (step 37), in 60 to 70 s.
+``TimersExact_A`` is the invariant that makes the proof inductive. It reads the unit's timers by hierarchical name. The task ``prove`` is an unbounded proof by k-induction of depth 1, which took 5 s. The task ``cover`` (depth 38) reaches an issue from the shadow copy, an owner skip, a hold skip, a pattern skipped in the last cycle of its busy window and issued in the next (step 34) and the last cycle in flight (step 37), in 50 to 70 s. Six planted faults in the unit (a busy window one cycle short, a read of the active copy of a dirty entry, an owner check that ignores firmware, a check that ignores the hold, a flight one cycle short and a wrong tag handed to the arithmetic) each failed the proof.
+
+Bank status rules
+-----------------
+
+The bank keeps a select, a dirty and an owner field per pattern, and changes them by the rules of *Interface specification*, sections *Coefficient bank*, *Commands* and *Sector status*. The proof runs the unchanged ``bhr_coef`` with all its submodules at the real size (32 patterns, 16 tags, a status queue of four, live counts of ``LIVE_W`` = 4 bits). The task reads the register-file macro as a black box and cuts its outputs, so the RAM read data is free in every cycle. The RAM contents, the converter arithmetic, the detector register values and the snapshots feed no property and drop out of the model. The properties speak of the write enables of the RAM and of the detector registers, not of the values written.
+
+Every input of the bank is free, within the contract below that the rest of the block keeps.
+
+.. list-table:: Contract assumed by the bank proof
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Rule
+     - Form in the harness
+   * - Commands
+     - ``cmd_i`` is nonzero only while no bank access is pending, since APB carries one transfer at a time
+   * - Requests
+     - ``req_valid_i`` is high only while ``bank_pending_i`` is high, and stays high until ``req_done_o``. The request fields are free.
+   * - Write-back timing
+     - ``inflight_i`` is high in the cycle of every write-back and in the four cycles after it (write-back at c + 32, in flight to c + 36)
+   * - Write-back and pass
+     - No write-back while the initialization pass writes, since the drain lets every earlier update land first
+   * - Write-back owner
+     - A write-back to a dirty entry carries the tag that owns it
+   * - Sectors
+     - A sector of a tag ends only while one of that tag is live, and a tag has at most 15 live sectors. The ends of a tag are those of its oldest live sectors, as sectors leave the block in order.
+   * - Everything else
+     - Free in every cycle: statuses, starts, source reads, write-back pattern and data, ``bank_pending_i``, ``inflight_i`` outside the rule above, configuration and snapshots. A reset may come in any cycle after the first, which must be one.
+
+The harness keeps its own queue of accepted statuses. Each entry holds the status and the number of sectors it still waits for, taken at acceptance as the live sectors of its tag less one that ends in the same cycle, and counted down by every later end of the tag.
+
+.. list-table:: Properties of the bank
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Property
+   * - ``FlipOwned_A``
+     - A select bit changes only for a dirty entry that is owned by firmware at ``fw_commit``, or by the tag of a pass status applied in that cycle, or at the end of an initialization pass. A fail status therefore never changes the committed copy.
+   * - ``CleanOwned_A``
+     - A dirty bit clears only for an entry owned by firmware at ``fw_commit`` or ``fw_discard``, or by the tag of the applied status, or at the end of a pass
+   * - ``ApplyClear_A``
+     - A status is applied only in a cycle with ``inflight_i`` and ``bank_pending_i`` low
+   * - ``ApplyEnded_A``
+     - A status is applied only after every sector it waits for has ended
+   * - ``ApplyInOrder_A``
+     - The applied status is the oldest accepted status not yet applied, so statuses are applied in acceptance order, one a cycle
+   * - ``ReadyExact_A``
+     - ``status_ready_o`` is high exactly while the queue holds fewer than four statuses and no pass runs
+   * - ``EventsExact_A``
+     - ``status_applied`` or ``status_dropped`` is set exactly in the cycle after each application
+   * - ``ActiveRamByPass_A``
+     - A RAM write names the active copy of its pattern only when the initialization pass writes
+   * - ``ActiveDetByPass_A``
+     - A detector register write names the active copy of its pattern only for a conversion started by the pass
+   * - ``QueueExact_A``, ``LiveExact_A``, ``AccessHeld_A``, ``AccessShadow_A``, ``PassConsistent_A``, ``PassAfterUpdate_A``, ``ConversionNamed_A``, ``OneAccessConversion_A``
+     - Invariants that make the proof inductive. They tie the status queue and live counts to the harness, hold a running access to a pending request outside a pass with its write aimed at the shadow copy, relate the pass counters, keep the end of a pass at least five cycles after a write-back, and tie every conversion in flight to its writer with the shadow copy named.
+
+The task ``prove`` is an unbounded proof by k-induction of depth 1, which took 10 to 15 s. There is no cover task, because every status event lies behind the 66 cycles of the reset pass, which is deeper than a cover search reaches in the time limit. The simulation harness reaches each event instead, and eight planted faults in the bank (a status applied while in flight or pending, a write-back into the active copy, a queue that does not shift, a wait count off by one, a status that ignores the owner, a take that names the active copy and a head that never waits) each failed the proof.
 
 Simulation of the same properties
 ---------------------------------
@@ -242,6 +301,8 @@ The harnesses are written so that the formal tools read immediate assertions and
      - Two harnesses, with slot spacings of 64 and 2. Random phases vary how often lanes hand descriptors, empty positions, short windows and output stalls. The test drains at the end and fails if a window is left or if fewer than 100 windows or 50 watched bits left a harness.
    * - ``tb_rls_issue_check``
      - One harness. Random phases vary the rate of candidates, the number of patterns they use (1, 2, 4 or 32), the tags, bursts of ``hold_i``, how often entries change and how many are dirty or owned by the candidate's tag, with an occasional reset. The test fails unless it reaches every corner of the cover task.
+   * - ``tb_coef_check``
+     - One harness, fed by a real ``bhr_rls_issue`` whose updates write back after a fixed delay of ``ADAPT_WB_LAT``, as the arithmetic does. Sectors start and end in order with tags from a small pool, statuses are offered for recent tags, and bank accesses and commands follow the register block's handshake. The test fails unless it sees a commit, a rollback, a firmware commit, a pass over dirty entries, a status applied right after its last sector ended and one applied the cycle after acceptance, a ready status waiting for an update in flight and a full queue.
 
 Each takes ``+cycles=N`` (200,000 in ``make formal``) and ``+seed=N``.
 
@@ -253,3 +314,4 @@ What is not proved
 - A chained start is proved from metrics the engine itself reaches, not from a second engine.
 - The branch metric unit, the alpha buffer and the LLR former are outside these proofs.
 - The issue proof takes the candidate and ``hold_i`` as free inputs. The candidate rules of ``bhr_rls_cand``, the RLS arithmetic and the logic that forms ``hold_i`` are outside it.
+- The bank proof rests on the contract above, which the issue check, the register block and the sector order keep but which no proof joins to the bank. It covers which copy every write names, not the values written, the converter's results or the snapshots.

@@ -1,0 +1,2 @@
+formal/bhr_coef_check.sv
+formal/tb_coef_check.sv
