@@ -560,7 +560,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``STATUS``
      - RO
      - 
-     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
+     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, read in cycle r: the statuses accepted before r and not applied before r; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
    * - 0x020
      - ``ERROR``
      - W1C
@@ -715,14 +715,14 @@ Requests that meet
    * - ``CMD.CLEAR_STATS`` in the cycle of an event
      - See `Statistics`_. No event is lost or counted twice
    * - ``CMD.INIT`` during a sector
-     - Input waits during the pass. The sector in progress keeps its snapshot
+     - Input and statuses wait during the pass, while output carries on. The sector in progress keeps its snapshot, and its candidates checked during the pass are skipped
    * - Tag or training change inside a sector
      - The first beat's values hold, see `Sample input`_
 
 Reset
 -----
 
-There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
+There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, makes every entry clean, with select 0 and owned by firmware, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
 
 Throughput and latency
 ----------------------
