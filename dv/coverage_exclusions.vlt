@@ -26,7 +26,7 @@ coverage_off -file "*rtl/bhr_bmu.sv" -lines 183-186
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 251-253
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 244-247
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 142
-coverage_off -file "*rtl/bhr_csr.sv" -lines 475
+coverage_off -file "*rtl/bhr_csr.sv" -lines 488
 coverage_off -file "*rtl/bhr_csr_adder.sv" -lines 33
 coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 85
 coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 117
@@ -72,14 +72,14 @@ coverage_off -file "*rtl/bhr_coef_access.sv" -lines 154
 // bhr_csr, seven of eight in bhr_coef_access, all five targets in the completion of bhr_csr).
 coverage_off -file "*rtl/bhr_coef_access.sv" -lines 175
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 80
-coverage_off -file "*rtl/bhr_csr.sv" -lines 183
-coverage_off -file "*rtl/bhr_csr.sv" -lines 469
+coverage_off -file "*rtl/bhr_csr.sv" -lines 196
+coverage_off -file "*rtl/bhr_csr.sv" -lines 482
 
 // Bank transfer that leaves before it completes
 // In BANK_COMPLETE the transfer is in its access phase, because the request takes several
 // cycles after the setup phase, so complete is high and the implicit else of this if needs a
 // master that drops penable_i without pready_o, which APB4 forbids. The line holds both arms.
-coverage_off -file "*rtl/bhr_csr.sv" -lines 179
+coverage_off -file "*rtl/bhr_csr.sv" -lines 192
 
 // Counter saturation
 // A 32-bit counter saturates after 2^32 - 1 events, more cycles than any simulation can run. The

@@ -65,6 +65,7 @@ module bhr_csr
   } adapt_ctrl_t;
 
   // Transfer
+  bhr_csr_dec_t setup_dec;
   bhr_csr_dec_t dec;
   logic access;
   logic complete;
@@ -73,7 +74,10 @@ module bhr_csr
   bhr_csr_word_u write_image;
   bhr_csr_word_u reg_image;
   bhr_csr_word_u entry_image;
-  logic [APB_ADDR_W-1:0] read_addr_q;
+  logic [APB_ADDR_W-1:0] addr_q;
+  logic write_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic [StrobeWidth-1:0] strb_q;
   logic [REG_IDX_W-1:0] read_index;
   logic [PAT_W-1:0] read_pattern;
 
@@ -117,7 +121,7 @@ module bhr_csr
   logic [APB_DATA_W-1:0] pattern_count;
   bhr_csr_quality_fig_t quality;
 
-  // Ignore APB protection and events that no register counts
+  // Ignore APB protection, events that no register counts and decode fields of the other phase
   logic unused_inputs;
   assign unused_inputs = ^{
       pprot_i,
@@ -125,33 +129,42 @@ module bhr_csr
       in_ev_i.sector_start,
       in_ev_i.sector_end,
       coef_ev_i.status_applied,
-      read_addr_q[APB_ADDR_W-1:REG_PAGE_W],
-      read_addr_q[WORD_LSB-1:0]
+      addr_q[APB_ADDR_W-1:REG_PAGE_W],
+      addr_q[WORD_LSB-1:0],
+      setup_dec.index,
+      dec.active,
+      dec.pattern,
+      dec.field
   };
+
+  // Capture the setup phase
+  // APB holds the address, write flag, data and strobes from the setup phase to completion, so
+  // the access phase works from these copies and only psel_i and penable_i reach the completion
+  // outputs in the same cycle. They have no reset and are loaded during reset too, so that an
+  // access whose setup phase fell in reset still decodes and writes its own word.
+  always_ff @(posedge clk_i) begin
+    addr_q  <= paddr_i;
+    write_q <= pwrite_i;
+    wdata_q <= pwdata_i;
+    strb_q  <= pstrb_i;
+  end
 
   // Decode the transfer
   // The access phase is gated by the synchronized reset itself, not by a flop behind it, so that
   // an access whose setup phase fell in reset completes in the first cycle out of reset. The
   // path from the reset synchronizer to pready_o is therefore a data path.
-  assign dec = csr_decode(paddr_i, pwrite_i);
+  assign setup_dec = csr_decode(paddr_i, pwrite_i);
+  assign dec = csr_decode(addr_q, write_q);
   assign access = psel_i && penable_i && rst_ni;
   assign complete = access && (dec.target != TGT_BANK || bank_state_q == BANK_COMPLETE);
 
-  // Capture the read address
-  // APB holds the address from the setup phase, so the read multiplexers are steered by this
-  // copy and only the data path runs through them in the access cycle. It has no reset, so that
-  // an access whose setup phase fell in reset still reads the right word.
-  always_ff @(posedge clk_i) begin
-    read_addr_q <= paddr_i;
-  end
-
-  assign read_index   = read_addr_q[WORD_LSB+:REG_IDX_W];
-  assign read_pattern = read_addr_q[WORD_LSB+:PAT_W];
+  assign read_index = addr_q[WORD_LSB+:REG_IDX_W];
+  assign read_pattern = addr_q[WORD_LSB+:PAT_W];
 
   // Forward bank window accesses
   // The request is issued from the setup phase, or once the initialization pass ends, and held
   // until done. The transfer completes in the cycle after done.
-  assign bank_start   = psel_i && dec.target == TGT_BANK && !init_busy_i;
+  assign bank_start = psel_i && setup_dec.target == TGT_BANK && !init_busy_i;
 
   always_comb begin
     bank_state_d = bank_state_q;
@@ -161,12 +174,12 @@ module bhr_csr
         if (bank_start) begin
           bank_state_d = BANK_REQUEST;
           bank_req_d = '{
-              write: dec.write,
-              active: dec.active,
-              pattern: dec.pattern,
-              field: dec.field,
-              wdata: dec.write ? pwdata_i : '0,
-              wstrb: dec.write ? pstrb_i : '0
+              write: setup_dec.write,
+              active: setup_dec.active,
+              pattern: setup_dec.pattern,
+              field: setup_dec.field,
+              wdata: setup_dec.write ? pwdata_i : '0,
+              wstrb: setup_dec.write ? pstrb_i : '0
           };
         end
       end
@@ -286,11 +299,11 @@ module bhr_csr
   // Merge write data by byte strobe
   always_comb begin
     for (int byte_idx = 0; byte_idx < StrobeWidth; byte_idx++) begin
-      strobe_mask[byte_idx*8+:8] = {8{pstrb_i[byte_idx]}};
+      strobe_mask[byte_idx*8+:8] = {8{strb_q[byte_idx]}};
     end
   end
 
-  assign write_image = (pwdata_i & strobe_mask) | (reg_image & ~strobe_mask);
+  assign write_image = (wdata_q & strobe_mask) | (reg_image & ~strobe_mask);
   assign reg_write   = complete && dec.write && dec.target == TGT_REG;
 
   // Update control registers
@@ -404,7 +417,7 @@ module bhr_csr
           tag_change: in_ev_i.tag_change
       };
 
-  assign errors_clear = pwdata_i[$bits(
+  assign errors_clear = wdata_q[$bits(
       bhr_csr_errors_t
   )-1:0] & strobe_mask[$bits(
       bhr_csr_errors_t
@@ -436,7 +449,7 @@ module bhr_csr
       .rls_ev_i       (rls_ev_i),
       .fw_took_i      (fw_took),
       .sector_end_i   (cand_valid_i && cand_i.last),
-      .pattern_index_i(read_addr_q[WORD_LSB+:PATTERN_COUNT_IDX_W]),
+      .pattern_index_i(addr_q[WORD_LSB+:PATTERN_COUNT_IDX_W]),
       .pattern_count_o(pattern_count),
       .counts_o       (counts)
   );
@@ -490,7 +503,8 @@ module bhr_csr
   // Check completion
   `BHR_ASSERT(RegisterNoWait_A, psel_i && penable_i && $past(psel_i && !penable_i)
                                 && dec.target != TGT_BANK |-> pready_o)
-  `BHR_ASSERT(ReadAddressHeld_A, access |-> read_addr_q == paddr_i)
+  `BHR_ASSERT(SetupCopyHeld_A, access |-> addr_q == paddr_i && write_q == pwrite_i)
+  `BHR_ASSERT(WriteCopyHeld_A, access && pwrite_i |-> wdata_q == pwdata_i && strb_q == pstrb_i)
 
   // Check the bank request handshake
   `BHR_ASSERT_KNOWN(DoneKnown_A, bank_req_done_i)

@@ -79,14 +79,16 @@ The APB4 ports are those of the top level (see *Interface specification*, sectio
 Transfers
 ---------
 
-The address is decoded from ``paddr_i`` and ``pwrite_i``, which APB4 holds stable for the whole transfer. Every transfer completes in one of two ways:
+APB4 holds ``paddr_i``, ``pwrite_i``, ``pwdata_i`` and ``pstrb_i`` stable from the setup phase to completion, so the block registers them in every cycle and the access phase works from these copies. Every transfer completes in one of two ways:
 
 * Registers, the pattern counters, ``ENTRY_STATE`` and every access that ends in an error complete in their first access cycle, with no wait state.
 * A bank window access is forwarded to the bank as ``bank_req_o`` and completes in the cycle after ``bank_req_done_i``.
 
-``pready_o``, ``pslverr_o`` and ``prdata_o`` are driven only in the completing cycle and are zero otherwise. The access phase is qualified by the synchronized reset itself, so ``pready_o`` is low in reset, and an access whose setup phase fell in reset completes in the first cycle after reset. The path from the reset synchronizer to ``pready_o`` and to the register enables is therefore timed as a data path.
+``pready_o``, ``pslverr_o`` and ``prdata_o`` are driven only in the completing cycle and are zero otherwise. The decode, the read multiplexers, the write data and the command pulses all come from the registered copies, so the only inputs that reach these outputs and ``bank_cmd_o`` in the same cycle are ``psel_i``, ``penable_i`` and the reset. The access phase is qualified by the synchronized reset itself, so ``pready_o`` is low in reset. The path from the reset synchronizer to ``pready_o`` and to the register enables is therefore timed as a data path.
 
-The read multiplexers are steered by a copy of ``paddr_i`` registered in every cycle, so that only the data passes through them in the access cycle. The copy has no reset and is loaded during reset too, so a read whose setup phase fell in reset still selects its word. The data itself is read in the completing cycle, and every value a read returns is the value of that cycle.
+The copies have no reset and are loaded during reset too. An access whose setup phase fell in reset therefore decodes its own address and write flag, and completes in the first cycle after reset with the right data and error. A reset copy would read as a read of ``ID`` in that cycle. The data itself is read in the completing cycle, and every value a read returns is the value of that cycle.
+
+A bank window request is still decoded from ``paddr_i`` and ``pwrite_i`` in the setup phase, because it must be registered by the end of that cycle. That path ends in flops.
 
 .. list-table:: Bank window access
    :header-rows: 1
