@@ -10,9 +10,9 @@ coverage_off -file "*/dv/*"
 coverage_off -file "*rtl/bhr_bmu.sv" -lines 115-138
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 206-248
 coverage_off -file "*rtl/bhr_coef.sv" -lines 408-421
-coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 77-83
+coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 79-107
 coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 99-115
-coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-304
+coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-371
 coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 286-316
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227
 coverage_off -file "*rtl/bhr_lane.sv" -lines 340-406
@@ -28,9 +28,9 @@ coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 244-247
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 142
 coverage_off -file "*rtl/bhr_csr.sv" -lines 488
 coverage_off -file "*rtl/bhr_csr_adder.sv" -lines 33
-coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 85
+coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 109
 coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 117
-coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 306-307
+coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 373-374
 coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 271-275
 coverage_off -file "*rtl/bhr_ingress_intake.sv" -lines 60
 coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37

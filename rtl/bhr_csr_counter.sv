@@ -73,22 +73,43 @@ module bhr_csr_counter #(
 
   assign count_o = count_q;
 
-  // Check counting
+  // Keep a shadow count of the raw events
+  // The shadow adds every step DELAY + 1 cycles after it is offered, without saturation, and
+  // restarts from the step that is due in a cycle with a clear.
 `ifndef SYNTHESIS
-  logic [  WIDTH:0] exact_sum;
-  logic [WIDTH-1:0] exact_count;
+  longint unsigned raw_history[DELAY+1];
+  longint unsigned shadow_total;
+  longint unsigned shadow_due;
+  logic [WIDTH-1:0] shadow_count;
 
-  assign exact_sum   = {1'b0, count_q} + (WIDTH + 1)'(step);
-  assign exact_count = clear_i ? WIDTH'(step) : exact_sum[WIDTH] ? '1 : exact_sum[WIDTH-1:0];
+  assign raw_history[0] = longint'(step_i);
+  assign shadow_due = raw_history[DELAY];
+
+  for (genvar age = 0; age < DELAY; age++) begin : g_shadow_delay
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        raw_history[age+1] <= 0;
+      end else begin
+        raw_history[age+1] <= raw_history[age];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_total <= 0;
+    end else begin
+      shadow_total <= clear_i ? shadow_due : shadow_total + shadow_due;
+    end
+  end
+
+  assign shadow_count = shadow_total >= (64'd1 << WIDTH) ? '1 : WIDTH'(shadow_total);
 `endif
 
   `BHR_ASSERT_INIT(StepFits_A, STEP_W < WIDTH)
   `BHR_ASSERT_KNOWN(StepKnown_A, step_i)
   `BHR_ASSERT_KNOWN(ClearKnown_A, clear_i)
-  `BHR_ASSERT(CountExact_A, 1'b1 |=> count_q == $past(exact_count))
-  if (DELAY > 0) begin : g_latency
-    `BHR_ASSERT(StepLatency_A, step == $past(step_i, DELAY))
-  end
+  `BHR_ASSERT(CountMatchesShadow_A, count_q == shadow_count)
   `BHR_ASSERT(Saturated_A, &count_q && !clear_i |=> &count_q)
   `BHR_ASSERT(NeverDown_A, !clear_i |=> count_q >= $past(count_q))
   `BHR_COVER(ClearWithStep_C, clear_i && step != '0)

@@ -301,6 +301,73 @@ module bhr_csr_quality
   assign settled = cycles_since_reset >= QUALITY_LAT;
   assign end_due = end_history_q[QUALITY_LAT-2];
   assign tag_due = tag_history_q[QUALITY_LAT-2];
+
+  // Sum each sector again from the transfers, in plain integers
+  int unsigned shadow_bits;
+  longint unsigned shadow_sum;
+  int unsigned shadow_low;
+  logic [APPMAG_W-1:0] shadow_thresh;
+  int unsigned next_bits;
+  longint unsigned next_sum;
+  int unsigned next_low;
+  logic [APPMAG_W-1:0] next_thresh;
+  logic [APPMAG_W-1:0] next_appmag[2];
+
+  always_comb begin
+    next_bits = cand_i.first ? 0 : shadow_bits;
+    next_sum = cand_i.first ? 0 : shadow_sum;
+    next_low = cand_i.first ? 0 : shadow_low;
+    next_thresh = cand_i.first ? low_thresh_i : shadow_thresh;
+    next_appmag[0] = cand_i.bit0.appmag;
+    next_appmag[1] = cand_i.bit1.appmag;
+    for (int bit_index = 0; bit_index < 2; bit_index++) begin
+      if (next_bits < int'(BitsMax)) begin
+        next_bits += 1;
+        next_sum += longint'(next_appmag[bit_index]);
+        if (next_appmag[bit_index] < next_thresh) next_low += 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_bits <= 0;
+      shadow_sum <= 0;
+      shadow_low <= 0;
+      shadow_thresh <= LOW_THRESH_RESET;
+    end else if (cand_valid_i) begin
+      shadow_bits <= next_bits;
+      shadow_sum <= next_sum;
+      shadow_low <= next_low;
+      shadow_thresh <= next_thresh;
+    end
+  end
+
+  // Delay the shadow figures of each last transfer to their read cycle
+  logic shadow_valid_q[QUALITY_LAT-1];
+  bhr_csr_quality_fig_t shadow_fig_q[QUALITY_LAT-1];
+  bhr_csr_quality_fig_t expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '{default: 1'b0};
+      expected_q <= '0;
+    end else begin
+      shadow_valid_q[0] <= cand_valid_i && cand_i.last;
+      shadow_fig_q[0] <= '{
+          valid: 1'b1,
+          tag: cand_i.tag,
+          mean: QUALITY_MEAN_W'((16 * next_sum) / (next_bits == 0 ? 64'd1 : 64'(next_bits))),
+          low: QUALITY_COUNT_W'(next_low),
+          bits: QUALITY_COUNT_W'(next_bits)
+      };
+      for (int age = 1; age < QUALITY_LAT - 1; age++) begin
+        shadow_valid_q[age] <= shadow_valid_q[age-1];
+        shadow_fig_q[age]   <= shadow_fig_q[age-1];
+      end
+      if (shadow_valid_q[QUALITY_LAT-2]) expected_q <= shadow_fig_q[QUALITY_LAT-2];
+    end
+  end
 `endif
 
   `BHR_ASSERT_INIT(DelayFits_A, QUALITY_LAT > LaunchLat + QUALITY_MEAN_W)
@@ -310,13 +377,15 @@ module bhr_csr_quality
   `BHR_ASSERT(TransferFieldsKnown_A, cand_valid_i |-> !$isunknown({cand_i.first, cand_i.last,
                                                                    cand_i.tag, cand_i.bit0.appmag,
                                                                    cand_i.bit1.appmag}))
-  `BHR_ASSERT(BitsCapped_A, transfer_valid_q |-> bits_d >= bits_base)
+  `BHR_ASSERT(
+      BitsCapped_A,
+      transfer_valid_q |-> 32'(bits_d) == (32'(bits_base) + 2 > 32'(BitsMax) ? 32'(BitsMax) : 32'(bits_base) + 2))
   `BHR_ASSERT(SumCapped_A, transfer_valid_q |-> 32'(sum_d) <= 32'(bits_d) * APPMAG_MAX)
   `BHR_ASSERT(LowCapped_A, transfer_valid_q |-> low_d <= bits_d)
   `BHR_ASSERT(QualityLatency_A, settled |-> delay_valid[DelayStages] == end_due)
   `BHR_ASSERT(QualityTag_A,
               settled && delay_valid[DelayStages] |-> delay_figures[DelayStages].tag == tag_due)
-  `BHR_ASSERT(QualityTogether_A, !delay_valid[DelayStages] |=> $stable(quality_q))
+  `BHR_ASSERT(QualityMatchesShadow_A, quality_q == expected_q)
   `BHR_COVER(BackToBackSectors_C, launch_valid_q ##1 launch_valid_q)
   `BHR_COVER(BitsAtCap_C, transfer_valid_q && full_q && !transfer_q.first)
 

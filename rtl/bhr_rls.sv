@@ -178,7 +178,9 @@ module bhr_rls
   assign end_tag_o   = end_tag_q[SECTOR_END_LAT-1];
 
   // Check the pipeline timing
-  `BHR_ASSERT(ReadOnIssue_A, src_read_o == issue_valid)
+  `BHR_ASSERT(ReadFromTransfer_A, src_read_o |-> $past(cand_valid_i, ADAPT_ISSUE_LAT) && !hold_i)
+  `BHR_ASSERT(ReadFeedsMath_A, src_read_o |=> upd_valid && upd_pattern == $past
+                               (src_addr_o[PAT_W-1:0]))
   `BHR_ASSERT(MathFed_A, issue_valid |=> upd_valid)
   `BHR_ASSERT(MathFedByIssue_A, upd_valid |-> $past(issue_valid))
   `BHR_ASSERT(IssueKnown_A, issue_valid |-> !$isunknown({issue_pattern, issue_tag, issue_samples}))
@@ -189,8 +191,9 @@ module bhr_rls
               (cand_i.tag, SECTOR_END_LAT))
   `BHR_ASSERT(EndFromLast_A, end_valid_o |-> $past(cand_valid_i && cand_i.last, SECTOR_END_LAT))
   `BHR_ASSERT(DivergeAfterWriteBack_A, ev_o.diverge |-> $past(wb_valid_o))
-  `BHR_ASSERT(OneCheckEvent_A, $onehot0({ev_o.update, ev_o.skip_busy, ev_o.skip_owner,
-                                         ev_o.skip_hold}))
+  `BHR_ASSERT(EventFromTransfer_A,
+              ev_o.update || ev_o.skip_busy || ev_o.skip_owner || ev_o.skip_hold |-> $past
+              (cand_valid_i, ADAPT_ISSUE_LAT + 1))
   `BHR_ASSERT_KNOWN(OutputsKnown_A, {src_read_o, wb_valid_o, inflight_o, end_valid_o, ev_o})
   `BHR_ASSERT(ReadAddressKnown_A, src_read_o |-> !$isunknown(src_addr_o))
   `BHR_ASSERT(WriteBackKnown_A, wb_valid_o |-> !$isunknown({wb_pattern_o, wb_tag_o}))

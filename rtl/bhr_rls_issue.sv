@@ -195,16 +195,95 @@ module bhr_rls_issue
   assign pick_owner = owner_i[pick_pattern_i];
 
   `BHR_ASSERT_KNOWN(HoldKnown_A, hold_i)
-  `BHR_ASSERT(EntryStateKnown_A, pick_valid_i |-> !$isunknown({select_i[pick_pattern_i],
-                                                               dirty_i[pick_pattern_i],
-                                                               owner_i[pick_pattern_i]}))
-  `BHR_ASSERT(NoIssueOnHold_A, issue |-> !hold_i)
-  `BHR_ASSERT(NoIssueForeign_A,
-              issue |-> !dirty_i[pick_pattern_i] || !pick_owner.fw && pick_owner.tag == pick_tag_i)
-  `BHR_ASSERT(OneOutcome_A, $onehot0({issue, skip_hold, skip_busy, skip_owner}))
-  `BHR_ASSERT(EveryCandidateDecided_A,
-              pick_valid_i |-> issue || skip_hold || skip_busy || skip_owner)
+  `BHR_ASSERT(EntryStateKnown_A, pick_valid_i |-> !$isunknown
+                                 ({select_i[pick_pattern_i], dirty_i[pick_pattern_i], pick_owner}))
   `BHR_ASSERT(FlightCoversBusy_A, busy_q != '0 |-> inflight_o)
+
+`ifndef SYNTHESIS
+  // Register the inputs of each check
+  logic check_valid_q;
+  logic check_hold_q;
+  logic check_select_q;
+  logic check_dirty_q;
+  bhr_owner_t check_owner_q;
+  logic [PAT_W-1:0] check_pattern_q;
+  logic [TAG_W-1:0] check_tag_q;
+  logic [PAT_W:0] check_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= pick_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_hold_q <= hold_i;
+    check_select_q <= select_i[pick_pattern_i];
+    check_dirty_q <= dirty_i[pick_pattern_i];
+    check_owner_q <= pick_owner;
+    check_pattern_q <= pick_pattern_i;
+    check_tag_q <= pick_tag_i;
+    check_addr_q <= src_addr_o;
+  end
+
+  // Record the cycle of each issue from the update events
+  int unsigned cycle_count;
+  int unsigned last_issue[NPAT];
+  int unsigned last_issue_any;
+  logic issued_before[NPAT];
+  logic issued_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_count <= 0;
+      issued_before <= '{default: 1'b0};
+      issued_any <= 1'b0;
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (ev_update_o) begin
+        last_issue[ev_pattern_o] <= cycle_count - 1;
+        issued_before[ev_pattern_o] <= 1'b1;
+        last_issue_any <= cycle_count - 1;
+        issued_any <= 1'b1;
+      end
+    end
+  end
+
+  // Decide the last cycle's check again, from its registered inputs
+  logic check_busy;
+  logic check_foreign;
+  logic [3:0] expected_outcome;
+  logic [3:0] seen_outcome;
+  logic expected_inflight;
+
+  assign check_busy = issued_before[check_pattern_q] &&
+      cycle_count - 1 - last_issue[check_pattern_q] <= ADAPT_WB_LAT;
+  assign check_foreign = check_owner_q.fw || check_owner_q.tag != check_tag_q;
+
+  always_comb begin
+    expected_outcome = 4'b0000;
+    if (!check_valid_q) expected_outcome = 4'b0000;
+    else if (check_hold_q) expected_outcome = 4'b0100;
+    else if (check_busy) expected_outcome = 4'b0010;
+    else if (check_dirty_q && check_foreign) expected_outcome = 4'b0001;
+    else expected_outcome = 4'b1000;
+  end
+
+  assign seen_outcome = {ev_update_o, ev_skip_hold_o, ev_skip_busy_o, ev_skip_owner_o};
+  assign expected_inflight = ev_update_o ||
+      issued_any && cycle_count - last_issue_any <= ADAPT_FLIGHT;
+
+  `BHR_ASSERT(OutcomeMatches_A, seen_outcome == expected_outcome)
+  `BHR_ASSERT(UpdateFollowsIssue_A, upd_valid_o == expected_outcome[3])
+  `BHR_ASSERT(UpdateFields_A,
+              upd_valid_o |-> upd_pattern_o == check_pattern_q && upd_tag_o == check_tag_q)
+  `BHR_ASSERT(
+      SourceCopy_A,
+      upd_valid_o |-> check_addr_q == {check_dirty_q ? !check_select_q : check_select_q, check_pattern_q})
+  `BHR_ASSERT(FlightMatches_A, inflight_o == expected_inflight)
+`endif
 
   // Cover each issue outcome and a pattern that stays busy for a whole flight
   `BHR_COVER(Issue_C, issue)

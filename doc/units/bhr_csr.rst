@@ -215,8 +215,8 @@ Assertions
      - Checks
    * - ``EnableSelected_A``, ``EnableAfterSetup_A``, ``SetupThenAccess_A``, ``WaitHolds_A``, ``EnableDropsAfterReady_A``
      - APB4 protocol at the slave
-   * - ``RegisterNoWait_A``, ``ReadAddressHeld_A``
-     - A register access completes in its first access cycle, and the registered read address equals ``paddr_i`` in every access cycle
+   * - ``RegisterNoWait_A``, ``SetupCopyHeld_A``, ``WriteCopyHeld_A``
+     - A register access completes in its first access cycle, and the registered address, write flag, data and strobes equal the APB inputs in every access cycle
    * - ``RequestHeld_A``, ``DoneWithRequest_A``, ``ErrorWithDone_A``, ``NoBankError_A``, ``RequestMapped_A``, ``RequestAfterInit_A``, ``RequestInTransfer_A``
      - Bank request handshake
    * - ``PendingUntilComplete_A``, ``PendingFromSetup_A``
@@ -225,16 +225,18 @@ Assertions
      - A take is reported within a bank write and before it completes
    * - ``InEventTiming_A`` and the other ``*Timing_A``
      - Report delay plus step delay plus one is ``COUNT_LAT`` for every source
-   * - ``CountExact_A``, ``StepLatency_A``, ``Saturated_A``, ``NeverDown_A``
-     - Each counter adds exactly the step of ``DELAY`` cycles earlier, saturates and holds, and never falls except on a clear
+   * - ``CountMatchesShadow_A``, ``Saturated_A``, ``NeverDown_A``
+     - Each counter equals a shadow total of its raw steps, each added ``DELAY`` + 1 cycles after it is offered and restarted by a clear, saturated at the counter width. It saturates and holds, and never falls except on a clear
    * - ``OneIssueCheck_A``, ``PatternEventLatency_A``, ``PatternStep_A``, ``PatternCleared_A``
      - One issue check a cycle, and the per-pattern counters step exactly once per event
    * - ``Latency_A``, ``QuotientExact_A``, ``QuotientFits_A``, ``DivisorNonZero_A``
      - The divider answers after ten stages with q N <= 16 S < (q + 1) N
-   * - ``QualityLatency_A``, ``QualityTag_A``, ``QualityTogether_A``
-     - The quality registers load exactly ``QUALITY_LAT`` - 1 cycles after a last transfer, with its tag, and change only together
+   * - ``QualityLatency_A``, ``QualityTag_A``
+     - The quality registers load exactly ``QUALITY_LAT`` - 1 cycles after a last transfer, with its tag
+   * - ``QualityMatchesShadow_A``
+     - The three quality registers equal figures summed again from ``cand_i`` in plain integers, with the cap and the threshold of the first transfer, and delayed to their read cycle
    * - ``BitsCapped_A``, ``SumCapped_A``, ``LowCapped_A``
-     - Sector sums stay within the bit cap
+     - Each transfer adds two bits up to the cap and no more, and the sums stay within the bit count
 
 Testbench
 ---------

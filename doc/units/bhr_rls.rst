@@ -137,16 +137,14 @@ Assertions
      - No update issues for a pattern that has one between issue and write-back, by a count of issues and write-backs kept apart from the hazard timers
    * - ``WriteBackTiming_A``, ``WriteBackSide_A``
      - Every write-back comes exactly ``ADAPT_WB_LAT`` cycles after its issue, with the same pattern and tag, and no other write-back appears
-   * - ``NoIssueOnHold_A``
-     - No update issues while ``hold_i`` is high
-   * - ``NoIssueForeign_A``
-     - No update issues for a dirty pattern owned by firmware or by another tag
-   * - ``OneOutcome_A``, ``EveryCandidateDecided_A``, ``OneCheckEvent_A``
-     - Each candidate gets exactly one outcome, and at most one update issues per cycle
-   * - ``ReadOnIssue_A``, ``MathFed_A``, ``MathFedByIssue_A``
-     - The RAM is read only in an issue cycle, and the arithmetic gets the update in the next cycle
-   * - ``FlightCoversBusy_A``
-     - A busy pattern always keeps ``inflight_o`` high
+   * - ``OutcomeMatches_A``, ``UpdateFollowsIssue_A``, ``UpdateFields_A``, ``SourceCopy_A``
+     - The events and the update of each check match the outcome decided again one cycle later from the registered hold, select, dirty, owner, pattern and tag. The busy rule of that decision uses the issue cycles recorded from ``ev_o``, not the hazard timers
+   * - ``FlightMatches_A``, ``FlightCoversBusy_A``
+     - ``inflight_o`` is high exactly in the ``ADAPT_FLIGHT`` cycles after each recorded issue, and whenever a pattern is busy
+   * - ``ReadFromTransfer_A``, ``ReadFeedsMath_A``, ``MathFed_A``, ``MathFedByIssue_A``
+     - The RAM is read only ``ADAPT_ISSUE_LAT`` cycles after a transfer and with ``hold_i`` low, and the arithmetic gets the pattern read in the next cycle
+   * - ``EventFromTransfer_A``
+     - An issue check event follows a transfer by ``ADAPT_ISSUE_LAT`` + 1 cycles
    * - ``EndTiming_A``, ``EndFromLast_A``
      - Sector ends come in order, each ``SECTOR_END_LAT`` cycles after its last transfer, with its tag
    * - ``FirstOpensSector_A``, ``SectorFieldsHeld_A``
