@@ -7,7 +7,7 @@ module bhr_csr
   import bhr_csr_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
+    input logic rst_ni,
 
     input  logic [  APB_ADDR_W-1:0] paddr_i,
     input  logic                    psel_i,

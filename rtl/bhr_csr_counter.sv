@@ -9,7 +9,7 @@ module bhr_csr_counter #(
     parameter int unsigned LOW_W  = 16
 ) (
     input logic clk_i,
-    input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
+    input logic rst_ni,
 
     input  logic [STEP_W-1:0] step_i,
     input  logic              clear_i,

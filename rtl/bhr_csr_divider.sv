@@ -9,7 +9,7 @@ module bhr_csr_divider #(
     parameter int unsigned PAYLOAD_W  = 1
 ) (
     input logic clk_i,
-    input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
+    input logic rst_ni,
 
     input logic                  valid_i,
     input logic [DIVIDEND_W-1:0] dividend_i,

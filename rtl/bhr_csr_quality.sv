@@ -9,7 +9,7 @@ module bhr_csr_quality
     parameter int unsigned COUNT_W = QUALITY_COUNT_W
 ) (
     input logic clk_i,
-    input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
+    input logic rst_ni,
 
     input logic                     cand_valid_i,
     input bhr_cand_t                cand_i,

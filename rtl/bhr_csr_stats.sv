@@ -7,7 +7,7 @@ module bhr_csr_stats
   import bhr_csr_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
+    input logic rst_ni,
 
     input logic         clear_i,
     input bhr_in_ev_t   in_ev_i,

@@ -9,7 +9,7 @@ module bhr_rls_issue
     localparam int unsigned BusyW   = $clog2(ADAPT_WB_LAT)
 ) (
     input logic clk_i,
-    input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
+    input logic rst_ni,
 
     input logic                                   pick_valid_i,
     input logic         [PAT_W-1:0]               pick_pattern_i,
