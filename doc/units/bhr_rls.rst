@@ -165,7 +165,7 @@ Unit testbench
 
 The testbench (``tb_rls``) drives the unit through its ports and checks every output in every cycle against a reference of the candidate and issue rules in ``rls_tb_pkg``. The reference is written from *Interface specification*. It judges each bit against the erasures of the whole sector rather than through the running count and ``gap``, so the two ways of reaching the same rule are compared.
 
-Sectors are planned whole. A sector has a random tag, a training flag, a length of 2 to 2,000 bits and its own controls. Its data bits are random, one pattern throughout, periodic or in long constant runs. APP magnitudes lie around the sector's threshold, with many exactly at it and just below it. Erasures are absent, sparse single bits or one to three bursts, and margins are often 0, 1 to 4 or 63. The controls of a sector appear on ``cfg_i`` only in the cycle of its first transfer and are replaced by random values in the next cycle, so a capture in the wrong cycle is seen. Records outside transfers are random. Transfers come in bursts with gaps between them, ``hold_i`` comes in bursts, and the entry state of random patterns changes between cycles. A memory model answers each read in the next cycle and gives random data otherwise.
+Sectors are planned whole. A sector has a random tag, a training flag, a length of 2 to 2,000 bits and its own controls. Its data bits are random, one pattern throughout, periodic or in long constant runs. APP magnitudes lie around the sector's threshold, with many exactly at it and just below it. Erasures are absent, sparse single bits or one to three bursts, and margins are often 0, 1 to 4 or 63. The controls of a sector appear on ``cfg_i`` only in the cycle of its first transfer and are replaced by random values in the next cycle, so a capture in the wrong cycle is seen. Records outside transfers are random. Transfers come in bursts with gaps between them, and ``hold_i`` comes in bursts. The entry state changes as the bank changes it. A write-back makes its pattern dirty and owned by its tag from the next cycle and lands its entry in the memory model's shadow copy. Random patterns take a firmware write (dirty, owned by firmware) or a status or command (dirty clears, and select flips on a commit). A pattern between issue and write-back never changes, and a reset leaves every entry clean, with select 0 and owned by firmware. A memory model answers each read in the next cycle and gives random data otherwise.
 
 The testbench compares ``src_read_o`` and ``src_addr_o``, the issue signals inside the unit (``issue_valid``, ``issue_pattern``, ``issue_tag``, ``issue_samples``, ``issue_forget_k``), ``ev_o``, the inputs of ``bhr_rls_math`` one cycle after each issue (source entry, samples, K, ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL``, ``INIT_DELTA`` and the side field), the write-back cycle, pattern and tag, ``inflight_o`` and ``end_valid_o`` with ``end_tag_o``. It does not check the written entry or the divergence flag, which are the arithmetic's own.
 
@@ -180,7 +180,7 @@ The testbench compares ``src_read_o`` and ``src_addr_o``, the issue signals insi
    * - ``rls_runs``
      - 60,000 cycles of long single-pattern sectors at full rate with no hold and mostly clean entries, so the hazard filter trips on every check between two issues
    * - ``rls_reset``
-     - 100,000 cycles as ``rls_random`` with a reset of one to six cycles every 400 to 1,500 cycles, often with updates in flight, and a first transfer in the first cycle after it in half of the cases
+     - 100,000 cycles as ``rls_random`` with a reset of one to six cycles every 400 to 1,500 cycles, often with updates in flight, and a first transfer in the first cycle after it in half of the cases. Half of those first transfers start a sector of one to four transfers that ends at once, followed by no transfer for ``ADAPT_FLIGHT`` + 7 cycles
 
 Each test prints its progress and the count of every corner, fails when a required corner was never reached, and ends with ``TEST PASSED`` or ``TEST FAILED``. The seeds are fixed in ``dv/unit.mk``, and the same seed gives the same cycles in both simulators.
 

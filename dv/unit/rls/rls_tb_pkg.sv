@@ -37,6 +37,9 @@ package rls_tb_pkg;
     CORNER_HAZARD_RUN,
     CORNER_RESET_IN_FLIGHT,
     CORNER_FIRST_AFTER_RESET,
+    CORNER_END_AFTER_RESET,
+    CORNER_ENTRY_LOCKED,
+    CORNER_OWN_WRITEBACK_ISSUED,
     CORNER_COUNT
   } rls_corner_e;
 
@@ -254,6 +257,7 @@ package rls_tb_pkg;
     logic [NPAT-1:0] select_now;
     logic [NPAT-1:0] dirty_now;
     bhr_owner_t [NPAT-1:0] owner_now;
+    logic [NPAT-1:0] written_back;
     bhr_rls_state_t memory[Copies*NPAT];
 
     // Values driven in the current cycle
@@ -337,9 +341,9 @@ package rls_tb_pkg;
       first_cfg_moved = 0;
       cfg_now = random_cfg();
       foreach (memory[address]) memory[address] = random_state();
-      for (int pattern = 0; pattern < NPAT; pattern++) change_entry(pattern, 0);
-      busy_run = 0;
       clear_reference();
+      for (int pattern = 0; pattern < NPAT; pattern++) random_entry(pattern);
+      busy_run = 0;
     endfunction
 
     function void report(string text);
@@ -392,7 +396,7 @@ package rls_tb_pkg;
     endfunction
 
     // Plan the next sector
-    function rls_sector new_sector();
+    function rls_sector new_sector(int bits = 0);
       rls_sector value = new();
       int low_percent;
       int mode;
@@ -403,6 +407,7 @@ package rls_tb_pkg;
       if (profile_name != "runs" && rng.chance(10)) value.bits = 2 * rng.range(1, 5);
       else if (profile_name != "runs" && rng.chance(15)) value.bits = 2 * rng.range(200, 700);
       else value.bits = 2 * rng.range(profile.length_min / 2, profile.length_max / 2);
+      if (bits > 0) value.bits = bits;
       value.cfg = random_cfg();
       value.value = new[value.bits];
       value.dec = new[value.bits];
@@ -474,12 +479,36 @@ package rls_tb_pkg;
       return value;
     endfunction
 
-    // Entry state
-    function void change_entry(int pattern, int tag);
+    // Entry state before the run, as an earlier history may have left it
+    function void random_entry(int pattern);
       dirty_now[pattern] = rng.chance(profile.dirty_percent);
       select_now[pattern] = rng.range(0, 1);
       owner_now[pattern].fw = rng.chance(20);
-      owner_now[pattern].tag = TAG_W'(rng.chance(60) ? tag : rng.range(0, 15));
+      owner_now[pattern].tag = owner_now[pattern].fw ? '0 : TAG_W'(rng.range(0, 15));
+    endfunction
+
+    // Apply a status, a firmware command or a firmware write to one entry
+    // A pattern with an update between issue and write-back keeps its state, as in the bank,
+    // where nothing else can reach it in that time.
+    function void change_entry(int pattern);
+      if (last_issue[pattern] != NoCycle && cycle - last_issue[pattern] <= ADAPT_WB_LAT) begin
+        corner_hits[CORNER_ENTRY_LOCKED]++;
+        return;
+      end
+      if (rng.chance(profile.dirty_percent)) begin
+        dirty_now[pattern] = 1'b1;
+        owner_now[pattern] = '{fw: 1'b1, tag: '0};
+      end else begin
+        if (dirty_now[pattern] && rng.chance(50)) select_now[pattern] = ~select_now[pattern];
+        dirty_now[pattern] = 1'b0;
+      end
+    endfunction
+
+    // Entry state after the initialization pass of a reset
+    function void init_entries();
+      select_now = '0;
+      dirty_now  = '0;
+      foreach (owner_now[pattern]) owner_now[pattern] = '{fw: 1'b1, tag: '0};
     endfunction
 
     // Reference state after reset
@@ -490,6 +519,7 @@ package rls_tb_pkg;
       writebacks.delete();
       ends.delete();
       foreach (last_issue[pattern]) last_issue[pattern] = NoCycle;
+      written_back = '0;
       last_issue_any = NoCycle;
       expect_read = 0;
       expect_inflight = 0;
@@ -533,6 +563,7 @@ package rls_tb_pkg;
         reset_now  = 1;
         reset_left = rng.range(1, 6);
         bus.rst_ni <= 1'b0;
+        init_entries();
         $display("cycle %0d: reset for %0d cycles", cycle, reset_left);
       end
 
@@ -545,7 +576,18 @@ package rls_tb_pkg;
       if (!reset_now) begin
         if (released) begin
           transfer_now = rng.chance(50);
-          if (transfer_now) corner_hits[CORNER_FIRST_AFTER_RESET]++;
+          if (transfer_now) begin
+            corner_hits[CORNER_FIRST_AFTER_RESET]++;
+
+            // End a short sector in the first cycles after reset, then leave the input quiet
+            if (rng.chance(50)) begin
+              sector = new_sector(2 * rng.range(1, 4));
+              position = 0;
+              burst_left = sector.bits / 2 - 1;
+              gap_left = ADAPT_FLIGHT + SECTOR_END_LAT + 4;
+              corner_hits[CORNER_END_AFTER_RESET]++;
+            end
+          end
         end else if (burst_left > 0) begin
           transfer_now = 1;
           burst_left--;
@@ -600,8 +642,7 @@ package rls_tb_pkg;
       end
       bus.hold <= hold_now;
       if (rng.chance(profile.entry_change_percent)) begin
-        repeat (rng.range(1, 3)) begin
-            change_entry(rng.range(0, NPAT - 1), sector == null ? 0 : sector.tag);
+        repeat (rng.range(1, 3)) begin change_entry(rng.range(0, NPAT - 1));
             end
       end
       bus.select <= select_now;
@@ -646,6 +687,9 @@ package rls_tb_pkg;
                                });
           corner_hits[CORNER_ISSUE]++;
           if (dirty_now[pattern]) corner_hits[CORNER_SHADOW_READ]++;
+          if (dirty_now[pattern] && written_back[pattern]) begin
+            corner_hits[CORNER_OWN_WRITEBACK_ISSUED]++;
+          end
           if (check.cfg.margin == '0) corner_hits[CORNER_MARGIN_ZERO_ISSUED]++;
           if (check.margin_max_open) corner_hits[CORNER_MARGIN_MAX_OPEN_ISSUED]++;
           if (check.threshold_exact) corner_hits[CORNER_THRESHOLD_EXACT_ISSUED]++;
@@ -869,6 +913,12 @@ package rls_tb_pkg;
     function void check_writeback();
       if (writebacks.size() > 0 && writebacks[0].cycle == cycle) begin
         rls_update_t update = writebacks.pop_front();
+
+        // Land the write-back in the shadow copy, dirty and owned by its tag from the next cycle
+        memory[{~select_now[update.pattern], update.pattern}] = bus.wb_state;
+        dirty_now[update.pattern] = 1'b1;
+        owner_now[update.pattern] = '{fw: 1'b0, tag: update.tag};
+        written_back[update.pattern] = 1'b1;
         if (bus.wb_valid !== 1'b1 || bus.wb_pattern !== update.pattern ||
             bus.wb_tag !== update.tag) begin
           report($sformatf(
@@ -925,12 +975,14 @@ package rls_tb_pkg;
             CORNER_SKIP_BUSY,
             CORNER_SKIP_HOLD,
             CORNER_RESET_IN_FLIGHT,
-            CORNER_FIRST_AFTER_RESET
+            CORNER_FIRST_AFTER_RESET,
+            CORNER_END_AFTER_RESET,
+            CORNER_ENTRY_LOCKED
         };
         default: begin
           for (int corner = 0; corner < CORNER_COUNT; corner++) begin
             if (corner != CORNER_HAZARD_RUN && corner != CORNER_RESET_IN_FLIGHT &&
-                corner != CORNER_FIRST_AFTER_RESET) begin
+                corner != CORNER_FIRST_AFTER_RESET && corner != CORNER_END_AFTER_RESET) begin
               required.push_back(rls_corner_e'(corner));
             end
           end
