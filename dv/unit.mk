@@ -15,4 +15,5 @@ UNIT_TESTS += \
 UNIT_TESTS += \
   csr_map:tb_csr:+test=map,+seed=401 \
   csr_counters:tb_csr:+test=counters,+seed=402,+cycles=4000 \
-  csr_quality:tb_csr:+test=quality,+seed=403,+cycles=20000
+  csr_quality:tb_csr:+test=quality,+seed=403,+cycles=20000 \
+  csr_apb:tb_csr:+test=apb,+seed=404

@@ -254,9 +254,11 @@ Testbench
    * - ``csr_counters``
      - Every event source read three and four cycles after its event, ``CLEAR_STATS`` with events three and four cycles before it, ``FW_TOOK_COUNT`` at the completing cycle, then random events of every source with random reads and clears against a counter model, and saturation on an 8-bit instance
    * - ``csr_quality``
-     - Random sectors, one-beat sectors included, with gaps between transfers and threshold writes, read back to back through APB against a model, and a second instance with a 31-bit cap compared in every cycle
+     - A ``QUALITY_CTRL`` write completing in the cycle of a first transfer and two one-beat sectors ending on consecutive cycles, then random sectors, one-beat sectors included, with gaps between transfers and threshold writes, read back to back through APB against a model, and a second instance with a 31-bit cap compared in every cycle
+   * - ``csr_apb``
+     - ``clip_erase_o``, ``dpctl_o`` and ``bank_cfg_o`` after strobed writes, every ``bank_cmd_o`` pulse against the completed ``CMD`` writes, ``CMD`` and ``ERROR`` written with ``pstrb_i[0]`` low, errors at once for window fields 9 to 15, active window and ``ENTRY_STATE`` writes and offsets from 0x2080, both outside and during an initialization pass, the fields of ``bank_req_o`` and the exact rise and fall of ``bank_pending_o``, and a reset in mid-test with accesses set up inside it and in its first cycle after
 
-Run them with ``make test-csr_map``, ``make test-csr_counters`` and ``make test-csr_quality``. The header itself is written by ``sw/gen_regs.py``, and ``sw/gen_regs.py --check`` fails when the committed header no longer matches the specification.
+Run them with ``make test-csr_map``, ``make test-csr_counters``, ``make test-csr_quality`` and ``make test-csr_apb``. The header itself is written by ``sw/gen_regs.py``, and ``sw/gen_regs.py --check`` fails when the committed header no longer matches the specification.
 
 Adding a register
 -----------------

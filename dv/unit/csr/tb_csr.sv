@@ -13,6 +13,15 @@ module tb_csr;
   localparam int SmallCountWidth = 5;
   localparam int SmallCounterWidth = 8;
   localparam int SmallCounterStep = 3;
+  localparam logic [APB_ADDR_W-1:0] UnmappedHigh[7] = '{
+      16'h2080,
+      16'h2084,
+      16'h20FC,
+      16'h2100,
+      16'h3000,
+      16'h8000,
+      16'hFFFC
+  };
 
   logic clk_i;
   logic rst_ni;
@@ -66,6 +75,16 @@ module tb_csr;
   counter_model counters;
   quality_model quality;
   bit take_entries;
+
+  // Expected bank request, pulses and pending cycles
+  bit req_check;
+  bhr_bank_req_t req_expected;
+  int unsigned requests_seen;
+  bhr_bank_cmd_t cmd_seen[int unsigned];
+  bhr_bank_cmd_t cmd_expected[int unsigned];
+  bit pending_seen[int unsigned];
+  bit init_seen[int unsigned];
+  logic [APB_DATA_W-1:0] control_model[int unsigned];
 
   bhr_csr u_csr (
       .clk_i           (clk_i),
@@ -149,6 +168,17 @@ module tb_csr;
     forever begin
       @(negedge clk_i);
       if (bank_req_valid && !bank_req_done) begin
+        requests_seen++;
+        if (req_check) begin
+          check("bank_req_o write", bank_req.write, req_expected.write);
+          check("bank_req_o active", bank_req.active, req_expected.active);
+          check("bank_req_o pattern", bank_req.pattern, req_expected.pattern);
+          check("bank_req_o field", bank_req.field, req_expected.field);
+          if (req_expected.write) begin
+            check("bank_req_o wdata", bank_req.wdata, req_expected.wdata);
+            check("bank_req_o wstrb", bank_req.wstrb, req_expected.wstrb);
+          end
+        end
         @(negedge clk_i);
         coef_ev.fw_took_entry = bank_req.write && take_entries;
         @(negedge clk_i);
@@ -160,6 +190,13 @@ module tb_csr;
         bank_req_done = 1'b0;
       end
     end
+  end
+
+  // Record pulses, pending and the pass at each rising edge
+  always @(posedge clk_i) begin
+    if (bank_cmd != '0) cmd_seen[cycle] = bank_cmd;
+    pending_seen[cycle] = bank_pending;
+    init_seen[cycle] = init_busy;
   end
 
   // Report a mismatch
@@ -821,6 +858,60 @@ module tb_csr;
     int beats_left = 0;
     logic [TAG_W-1:0] tag = '0;
 
+    // Write the threshold in the cycle of a first transfer, then end two one-beat sectors on
+    // consecutive cycles
+    $display("quality: threshold write at a first transfer, one-beat sectors back to back");
+    begin
+      int unsigned burst = cycle + 4;
+      int unsigned appmag[10] = '{3, 10, 45, 55, 2, 60, 49, 50, 0, 63};
+      fork
+        begin
+          write_reg(16'h0040, 50, done, burst - 1);
+          check("threshold write completes with the first transfer", done, burst);
+          quality.write_thresh(50, done);
+        end
+        begin
+          for (int beat = 0; beat < 5; beat++) begin
+            wait_cycle(burst + beat);
+            cand_valid = 1'b1;
+            cand.first = beat == 0 || beat >= 3;
+            cand.last = beat >= 2;
+            cand.tag = TAG_W'(beat < 3 ? 9 : beat + 7);
+            cand.bit0.appmag = APPMAG_W'(appmag[2*beat]);
+            cand.bit1.appmag = APPMAG_W'(appmag[2*beat+1]);
+            quality.transfer(burst + beat, cand.first, cand.last, cand.tag, cand.bit0.appmag,
+                             cand.bit1.appmag);
+          end
+          wait_cycle(burst + 5);
+          idle_events();
+        end
+        begin
+          while (cycle < burst + QUALITY_LAT + 8) begin
+            quality_model::figures_t figures;
+            @(posedge clk_i);
+            figures = quality.expected(cycle, SmallCountWidth);
+            check($sformatf("capped figures in %0d", cycle), small_quality, {
+                  figures.valid, figures.tag, 10'(figures.mean), 20'(figures.low), 20'(figures.bits)
+                  });
+          end
+        end
+        begin
+          quality_model::figures_t figures;
+          read_at(16'h0048, burst + 2 + QUALITY_LAT, rdata);
+          figures = quality.expected(burst + 2 + QUALITY_LAT, QUALITY_COUNT_W);
+          check("QUALITY_LOW of the sector that took the old threshold", rdata, figures.low);
+          read_at(16'h0044, burst + 4 + QUALITY_LAT, rdata);
+          figures = quality.expected(burst + 4 + QUALITY_LAT, QUALITY_COUNT_W);
+          check("QUALITY of the second one-beat sector", rdata, {
+                6'd0, 10'(figures.mean), 11'd0, figures.valid, figures.tag});
+          read_at(16'h0048, burst + 6 + QUALITY_LAT, rdata);
+          figures = quality.expected(burst + 6 + QUALITY_LAT, QUALITY_COUNT_W);
+          check("QUALITY_LOW of the second one-beat sector", rdata, figures.low);
+        end
+      join
+    end
+    start = cycle + 2;
+
     $display("quality: %0d cycles of sectors with stalls", cycles);
     fork
       // Send transfers
@@ -904,6 +995,281 @@ module tb_csr;
     $display("quality: %0d sectors", quality.sectors.size());
   endtask
 
+  // Control registers as the specification lays them out
+  function automatic logic [APB_DATA_W-1:0] control_fields(int unsigned address);
+    case (address)
+      16'h004: return 32'h0000_0001;
+      16'h008: return 32'h00FF_0FFF;
+      16'h00C: return 32'h00FF_FFFF;
+      16'h010: return 32'h00FF_FFFF;
+      16'h014: return 32'hFFFF_FFFF;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic void reset_control_model();
+    control_model[16'h004] = 32'h0000_0000;
+    control_model[16'h008] = 32'h0010_0400;
+    control_model[16'h00C] = 32'h0010_2010;
+    control_model[16'h010] = 32'h0000_8378;
+    control_model[16'h014] = 32'h0200_0000;
+  endfunction
+
+  function automatic void write_control_model(int unsigned address, logic [APB_DATA_W-1:0] wdata,
+                                              logic [3:0] strb);
+    logic [APB_DATA_W-1:0] mask = '0;
+    for (int lane = 0; lane < 4; lane++) if (strb[lane]) mask[lane*8+:8] = 8'hFF;
+    mask &= control_fields(address);
+    control_model[address] = (control_model[address] & ~mask) | (wdata & mask);
+  endfunction
+
+  // Compare the control outputs with the model
+  function automatic void check_control_outputs(string when);
+    check({when, ": clip_erase_o"}, clip_erase, control_model[16'h004][0]);
+    check({when, ": dpctl_o.sa"}, dpctl.sa, control_model[16'h008][11:0]);
+    check({when, ": dpctl_o.so"}, dpctl.so, control_model[16'h008][23:16]);
+    check({when, ": bank_cfg_o.g0"}, $unsigned(bank_cfg.g0), control_model[16'h00C][7:0]);
+    check({when, ": bank_cfg_o.g1"}, $unsigned(bank_cfg.g1), control_model[16'h00C][15:8]);
+    check({when, ": bank_cfg_o.g2"}, $unsigned(bank_cfg.g2), control_model[16'h00C][23:16]);
+    check({when, ": bank_cfg_o.init_var"}, bank_cfg.init_var, control_model[16'h010][23:0]);
+    check({when, ": bank_cfg_o.init_delta"}, bank_cfg.init_delta, control_model[16'h014]);
+  endfunction
+
+  // Expect the pulses of a completed CMD write
+  function automatic void expect_command(logic [APB_DATA_W-1:0] wdata, logic [3:0] strb,
+                                         int unsigned done);
+    if (strb[0] && wdata[2:0] != '0) begin
+      cmd_expected[done] = '{init: wdata[0], fw_commit: wdata[1], fw_discard: wdata[2]};
+    end
+  endfunction
+
+  // A transfer that must complete with an error in its first access cycle
+  task automatic expect_error_at_once(logic [APB_ADDR_W-1:0] addr, bit write, string what);
+    logic [APB_DATA_W-1:0] rdata;
+    bit err;
+    int unsigned done;
+    int unsigned setup = cycle + 1;
+    int unsigned requests = requests_seen;
+    apb(addr, write, 32'hFFFF_FFFF, 4'hF, rdata, err, done, setup);
+    check($sformatf("%s %04h error", what, addr), err, 1);
+    check($sformatf("%s %04h completes at once", what, addr), done, setup + 1);
+    check($sformatf("%s %04h data", what, addr), rdata, 0);
+    check($sformatf("%s %04h sends no bank request", what, addr), requests_seen, requests);
+  endtask
+
+  // A bank window transfer, checked for its request, read data and pending cycles
+  task automatic bank_access(int unsigned pattern, int unsigned field, bit write, bit active,
+                             logic [APB_DATA_W-1:0] wdata, logic [3:0] strb);
+    logic [APB_DATA_W-1:0] rdata;
+    bit err;
+    int unsigned done;
+    int unsigned setup = cycle + 1;
+    int unsigned first;
+    logic [APB_ADDR_W-1:0] addr = APB_ADDR_W'(active ? hdr_active_offset(
+        pattern, field
+    ) : hdr_shadow_offset(
+        pattern, field
+    ));
+    req_expected = '{
+        write: write,
+        active: active,
+        pattern: PAT_W'(pattern),
+        field: FIELD_W'(field),
+        wdata: wdata,
+        wstrb: strb
+    };
+    req_check = 1'b1;
+    apb(addr, write, wdata, strb, rdata, err, done, setup);
+    req_check = 1'b0;
+    check($sformatf("bank %04h error", addr), err, 0);
+    if (!write) begin
+      check($sformatf("bank %04h data", addr), rdata, {
+            16'hB000, 3'b000, 5'(pattern), 4'(field), 4'h0});
+    end
+
+    // Pending from the cycle after the first selected cycle outside the pass, through done
+    @(negedge clk_i);
+    first = setup;
+    while (init_seen[first]) first++;
+    check($sformatf("bank %04h pending before", addr), pending_seen[first], 0);
+    for (int unsigned now = first + 1; now <= done; now++) begin
+      check($sformatf("bank %04h pending in %0d", addr, now), pending_seen[now], 1);
+    end
+    check($sformatf("bank %04h pending after", addr), pending_seen[done+1], 0);
+  endtask
+
+  // Outputs, commands, errors, window errors and a reset in mid-test
+  task automatic test_apb();
+    logic [APB_DATA_W-1:0] rdata;
+    bit err;
+    int unsigned done;
+    int unsigned start;
+    int unsigned control_addr[] = '{16'h004, 16'h008, 16'h00C, 16'h010, 16'h014};
+    logic [APB_DATA_W-1:0] command_data[] = '{1, 2, 4, 7, 8, 32'hF, 32'hFFFF_FFF0, 3};
+    logic [3:0] command_strb[] = '{4'hF, 4'h1, 4'hE, 4'h0, 4'hF, 4'h2, 4'hF, 4'h1};
+
+    reset_control_model();
+    check_control_outputs("after reset");
+
+    // Write the control registers with random strobes
+    $display("apb: control outputs after strobed writes");
+    repeat (60) begin
+      int unsigned address = control_addr[$urandom_range(control_addr.size()-1)];
+      logic [APB_DATA_W-1:0] wdata = $urandom;
+      logic [3:0] strb = 4'($urandom);
+      apb(APB_ADDR_W'(address), 1'b1, wdata, strb, rdata, err, done);
+      check($sformatf("write %04h error", address), err, 0);
+      write_control_model(address, wdata, strb);
+      check_control_outputs($sformatf("write %04h strobes %b", address, strb));
+    end
+
+    // Pulse the bank commands, with and without byte 0
+    $display("apb: command pulses");
+    foreach (command_data[index]) begin
+      apb(16'h018, 1'b1, command_data[index], command_strb[index], rdata, err, done);
+      check("CMD write error", err, 0);
+      expect_command(command_data[index], command_strb[index], done);
+    end
+
+    // Clear ERROR only through byte 0
+    $display("apb: ERROR clear needs byte 0");
+    start = cycle + 4;
+    event_at("framing", start);
+    read_reg(16'h0020, rdata, done);
+    check("ERROR set", rdata, 32'h0000_0005);
+    apb(16'h0020, 1'b1, 32'hFFFF_FFFF, 4'b1110, rdata, err, done);
+    read_reg(16'h0020, rdata, done);
+    check("ERROR after a clear without byte 0", rdata, 32'h0000_0005);
+    apb(16'h0020, 1'b1, 32'h0000_0004, 4'b0001, rdata, err, done);
+    read_reg(16'h0020, rdata, done);
+    check("ERROR after clearing bit 2", rdata, 32'h0000_0001);
+    write_reg(16'h0020, 32'h0000_000F, done);
+
+    // Refuse unmapped window fields, active writes, ENTRY_STATE writes and offsets from 0x2080
+    $display("apb: errors at once, outside and during an initialization pass");
+    for (int pass = 0; pass < 2; pass++) begin
+      @(negedge clk_i);
+      init_busy = pass[0];
+      for (int field = 9; field < 16; field++) begin
+        int unsigned pattern = $urandom_range(NPAT - 1);
+        expect_error_at_once(APB_ADDR_W'(16'h1000 + 16'h40 * pattern + 4 * field), 1'b0,
+                             "shadow field read");
+        expect_error_at_once(APB_ADDR_W'(16'h1000 + 16'h40 * pattern + 4 * field), 1'b1,
+                             "shadow field write");
+        expect_error_at_once(APB_ADDR_W'(16'h1800 + 16'h40 * pattern + 4 * field), 1'b0,
+                             "active field read");
+      end
+      for (int field = 0; field < 9; field++) begin
+        expect_error_at_once(APB_ADDR_W'(hdr_active_offset($urandom_range(NPAT - 1), field)), 1'b1,
+                             "active write");
+      end
+      expect_error_at_once(APB_ADDR_W'(hdr_entry_state_offset(0)), 1'b1, "ENTRY_STATE write");
+      expect_error_at_once(APB_ADDR_W'(hdr_entry_state_offset(NPAT - 1)), 1'b1,
+                           "ENTRY_STATE write");
+      foreach (UnmappedHigh[index]) begin
+        expect_error_at_once(UnmappedHigh[index], 1'b0, "unmapped read");
+        expect_error_at_once(UnmappedHigh[index], 1'b1, "unmapped write");
+      end
+    end
+    @(negedge clk_i);
+    init_busy = 1'b0;
+
+    // Forward window accesses, one of them set up during a pass
+    $display("apb: bank requests and pending cycles");
+    for (int access = 0; access < 24; access ++) begin
+      bit write = $urandom_range(1);
+      bank_access($urandom_range(NPAT - 1), $urandom_range(8), write, write ? 1'b0 : 1'($urandom),
+                  $urandom, write ? 4'($urandom_range(1, 15)) : 4'h0);
+    end
+    fork
+      begin
+        @(negedge clk_i);
+        init_busy = 1'b1;
+        repeat (5) @(negedge clk_i);
+        init_busy = 1'b0;
+      end
+      begin
+        @(negedge clk_i);
+        bank_access(5, 7, 1'b1, 1'b0, 32'hCAFE_F00D, 4'b1010);
+      end
+    join
+
+    // Reset with setup phases inside it
+    $display("apb: reset in mid-test");
+    write_reg(16'h0004, 32'h0000_0001, done);
+    write_reg(16'h0008, 32'h0055_0123, done);
+    write_reg(16'h0020, 32'h0000_000F, done);
+    for (int kind = 0; kind < 6; kind++) begin
+      int unsigned setup;
+      start = cycle + 3;
+      setup = kind == 1 ? start + 1 : kind == 5 ? start + 3 : start + 2;
+      fork
+        begin
+          wait_cycle(start);
+          rst_ni = 1'b0;
+          wait_cycle(start + 3);
+          rst_ni = 1'b1;
+        end
+        begin
+          logic [APB_DATA_W-1:0] wdata = 32'h0033_2211 + 32'(kind);
+          case (kind)
+            0, 1: begin
+              // A write set up in reset, one with its access phase in reset too
+              apb(16'h000C, 1'b1, wdata, 4'hF, rdata, err, done, setup);
+              check("write set up in reset: error", err, 0);
+              check("write set up in reset: completing cycle", done, start + 3);
+              reset_control_model();
+              write_control_model(16'h00C, wdata, 4'hF);
+            end
+            2: begin
+              apb(16'h0000, 1'b0, '0, '0, rdata, err, done, setup);
+              check("ID read set up in reset", {err, rdata}, {1'b0, 32'h4248_5201});
+              check("ID read set up in reset: completing cycle", done, start + 3);
+              reset_control_model();
+            end
+            3: begin
+              apb(16'h0018, 1'b1, 32'h0000_0002, 4'h1, rdata, err, done, setup);
+              check("CMD set up in reset: completing cycle", done, start + 3);
+              expect_command(32'h0000_0002, 4'h1, done);
+              reset_control_model();
+            end
+            4: begin
+              apb(16'h2080, 1'b0, '0, '0, rdata, err, done, setup);
+              check("unmapped read set up in reset", {err, rdata}, {1'b1, 32'h0});
+              check("unmapped read set up in reset: completing cycle", done, start + 3);
+              reset_control_model();
+            end
+            default: begin
+              // Setup phase in the first cycle after reset
+              apb(16'h0008, 1'b0, '0, '0, rdata, err, done, setup);
+              check("LLR_SCALE read after reset", {err, rdata}, {1'b0, 32'h0010_0400});
+              check("LLR_SCALE read after reset: completing cycle", done, start + 4);
+              reset_control_model();
+            end
+          endcase
+        end
+      join
+      check_control_outputs($sformatf("reset case %0d", kind));
+      read_reg(16'h0004, rdata, done);
+      check($sformatf("CTRL after reset case %0d", kind), rdata, 0);
+      read_reg(16'h0020, rdata, done);
+      check($sformatf("ERROR after reset case %0d", kind), rdata, 0);
+      write_reg(16'h0004, 32'h0000_0001, done);
+      write_control_model(16'h004, 32'h0000_0001, 4'hF);
+    end
+
+    // Compare every command pulse seen with those expected
+    repeat (2) @(negedge clk_i);
+    foreach (cmd_expected[at]) begin
+      check($sformatf("bank_cmd_o in %0d", at), cmd_seen.exists(at) ? cmd_seen[at] : '0,
+            cmd_expected[at]);
+    end
+    foreach (cmd_seen[at]) begin
+      if (!cmd_expected.exists(at)) check($sformatf("bank_cmd_o in %0d", at), cmd_seen[at], '0);
+    end
+    $display("apb: %0d command pulses, %0d bank requests", cmd_expected.size(), requests_seen);
+  endtask
+
   // Stop a hung run
   initial begin
     int unsigned limit;
@@ -928,6 +1294,8 @@ module tb_csr;
     checks = 0;
     cycle = 0;
     take_entries = 1'b0;
+    req_check = 1'b0;
+    requests_seen = 0;
 
     // Idle inputs
     psel = 1'b0;
@@ -961,6 +1329,7 @@ module tb_csr;
       end
       "counters": test_counters(seed, cycles);
       "quality": test_quality(cycles);
+      "apb": test_apb();
       default: $fatal(1, "no test %s", name);
     endcase
 
