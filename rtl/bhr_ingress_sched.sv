@@ -334,7 +334,6 @@ module bhr_ingress_sched
     end
 
     `BHR_ASSERT(SlotSpacing_A, start_q[lane] |-> spacing_q >= AgeWidth'(SLOT_CYCLES))
-    `BHR_ASSERT(CreditRange_A, credit_q[lane] <= CreditWidth'(MERGE_BUFS))
     `BHR_ASSERT(CreditOverflow_A,
                 buf_release_i[lane] |-> credit_q[lane] < CreditWidth'(MERGE_BUFS) ||
                                         (start[lane] && take_credit[lane]))
@@ -342,7 +341,13 @@ module bhr_ingress_sched
     `BHR_ASSERT(PositionLane_A, lane_pos[0] == lane[0])
     `BHR_ASSERT(LaneAtInput_A, pos_le(next_pos_q[lane], wpos_i + PosWidth'(2)))
     `BHR_ASSERT_KNOWN(ReleaseKnown_A, buf_release_i[lane])
+
+    // Show a credit that was short starts its slot CREDIT_LAT cycles after the release
+    `BHR_COVER(CreditReturnStart_C,
+               buf_release_i[lane] && credit_q[lane] == '0 ##1 start[lane] && take_credit[lane])
   end
+
+  `BHR_ASSERT_INIT(CreditLatency_A, CREDIT_LAT == 2)
 
   for (genvar offset = 0; offset < FreeAhead; offset++) begin : g_ahead_check
     `BHR_ASSERT(FreeAheadExact_A, free_ahead[offset] == pos_le(

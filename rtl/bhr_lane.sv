@@ -25,8 +25,7 @@ module bhr_lane
 
   // Cycles counted from the slot start
   localparam int unsigned StepLead = REC_LAT + BMU_LAT + 1;
-  localparam int unsigned LlrLatency = 9;
-  localparam int unsigned WinLead = StepLead + LlrLatency - 1;
+  localparam int unsigned WinLead = StepLead + LLR_LAT - 1;
   localparam int unsigned LeadW = $clog2(WinLead + 1);
   localparam int unsigned RecToStep = BMU_LAT + 1;
 
@@ -315,8 +314,9 @@ module bhr_lane
   assign win_valid_o = win_valid_q;
   assign win_o       = win_q;
 
-  // Check the lead-in fits between slots
+  // Check the lead-in fits between slots and matches the merge's figure
   `BHR_ASSERT_INIT(LeadFits_A, REC_LAT >= 2 && WinLead < SLOT_CYCLES)
+  `BHR_ASSERT_INIT(WinLead_A, WinLead == WIN_LEAD)
 
   // Check the slots
   `BHR_ASSERT_KNOWN(SlotStartKnown_A, slot_start_i)

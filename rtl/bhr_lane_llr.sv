@@ -29,7 +29,7 @@ module bhr_lane_llr
 );
 
   // Register stages, and the index of the one that holds the minima
-  localparam int unsigned Stages = 9;
+  localparam int unsigned Stages = LLR_LAT;
   localparam int unsigned MinStage = 4;
   localparam int unsigned SumW = METRIC_W + 2;
   localparam int unsigned AppW = SumW + 1;

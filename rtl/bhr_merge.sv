@@ -335,12 +335,54 @@ module bhr_merge
   `BHR_ASSERT_INIT(TagWidth_A, TAG_W == M_TUSER_W)
   `BHR_ASSERT_INIT(BeatsPerWindow_A, WIN_BEATS == (1 << BeatWidth))
 
+  // Check the buffer credit loop has its margin at full rate
+  // A lane's slot that reuses a buffer starts MERGE_BUFS slots after the one that filled it. The
+  // buffer comes free WIN_BEATS cycles after bit 0, and the ingress can start a slot CREDIT_LAT
+  // cycles after that.
+  localparam int CreditSlack = int'(MERGE_BUFS * SLOT_CYCLES) -
+      int'(WIN_LEAD + WIN_BITS + WIN_BEATS + CREDIT_LAT);
+
+  `BHR_ASSERT_INIT(CreditSlack_A, CreditSlack >= int'(CREDIT_MARGIN))
+
 `ifndef SYNTHESIS
   // Check lane inputs
   // Packed copies of the lane ports, because not every simulator takes $past of an unpacked
   // array element.
   logic [NumLanes-1:0] check_valid;
   logic [NumLanes-1:0][WIN_IDX_W-1:0] check_idx;
+
+  // Descriptor spacing, and the cycle each buffer was last freed
+  // A lane hands one descriptor a slot, which is what keeps its descriptor FIFO from overflowing.
+  int unsigned desc_since_q[NumLanes];
+  longint cycle_q;
+  longint freed_q[NumLanes][MERGE_BUFS];
+  logic full_rate_q;
+  logic credit_reuse[NumLanes];
+  longint credit_slack[NumLanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_since_q <= '{default: SLOT_CYCLES};
+      cycle_q <= 0;
+      freed_q <= '{default: '{default: -1}};
+      full_rate_q <= 1'b1;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (win_valid_i[lane]) begin
+          desc_since_q[lane] <= 1;
+        end else if (desc_since_q[lane] < SLOT_CYCLES) begin
+          desc_since_q[lane] <= desc_since_q[lane] + 1;
+        end
+      end
+      if (issue_last) begin
+        freed_q[head.lane][head.buffer] <= cycle_q + 1;
+      end
+      if (m_valid_o && !m_ready_i) begin
+        full_rate_q <= 1'b0;
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
     assign check_valid[lane] = llr_valid_i[lane];
@@ -369,7 +411,27 @@ module bhr_merge
                     check_idx[lane]
                 ) == check_idx[lane] + 1'b1)
     `BHR_ASSERT(DescRoom_A, win_valid_i[lane] |-> !desc_full[lane] || desc_pop[lane])
+    `BHR_ASSERT(DescSpacing_A, win_valid_i[lane] |-> desc_since_q[lane] >= SLOT_CYCLES)
+
+    // Check a reused buffer was free long enough, until the output first stalls
+    assign credit_reuse[lane] = win_full[lane] && freed_q[lane][alloc_ptr_q[lane]] >= 0;
+    assign credit_slack[lane] = cycle_q - freed_q[lane][alloc_ptr_q[lane]] -
+        longint'(CREDIT_LAT) - longint'(WIN_LEAD);
+
+    `BHR_ASSERT(CreditMargin_A,
+                full_rate_q && credit_reuse[lane] |-> credit_slack[lane] >= longint'(CREDIT_MARGIN))
+    `BHR_COVER(CreditMargin_C,
+               full_rate_q && credit_reuse[lane] && credit_slack[lane] == longint'(CreditSlack))
   end
+
+  // Check buffer pointers stay below MERGE_BUFS, since a pointer of three buffers has a fourth code
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pointer_check
+    `BHR_ASSERT(PointerRange_A,
+                alloc_ptr_q[lane] < BufferWidth'(MERGE_BUFS) &&
+                    write_ptr_q[lane] < BufferWidth'(MERGE_BUFS) &&
+                    order_ptr_q[lane] < BufferWidth'(MERGE_BUFS))
+  end
+  `BHR_ASSERT(HeadRange_A, order_valid |-> head.buffer < BufferWidth'(MERGE_BUFS))
 
   // Check order and drain
   `BHR_ASSERT(OrderHoldsBuffer_A, order_push |-> alloc_q[order_in.lane][order_in.buffer])

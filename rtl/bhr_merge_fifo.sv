@@ -73,5 +73,6 @@ module bhr_merge_fifo #(
   `BHR_ASSERT(Overflow_A, push_i |-> !full_o || pop_i)
   `BHR_ASSERT(Underflow_A, pop_i |-> valid_o)
   `BHR_ASSERT(LevelInRange_A, count_q <= CountWidth'(DEPTH))
+  `BHR_ASSERT(PointerRange_A, int'(write_ptr_q) < DEPTH && int'(read_ptr_q) < DEPTH)
 
 endmodule

@@ -89,10 +89,14 @@ package bhr_pkg;
   localparam int unsigned REC_LAT = 12;
   localparam int unsigned BMU_LAT = 8;
   localparam int unsigned SLOT_CYCLES = 64;
+  localparam int unsigned LLR_LAT = 9;
   localparam int unsigned SLOT_SPAN = REC_LAT + SLOT_CYCLES + BMU_LAT;
+  localparam int unsigned WIN_LEAD = REC_LAT + BMU_LAT + LLR_LAT;
 
-  // Merge
-  localparam int unsigned MERGE_BUFS = 2;
+  // Merge buffers and their credits
+  localparam int unsigned MERGE_BUFS = 3;
+  localparam int unsigned CREDIT_LAT = 2;
+  localparam int unsigned CREDIT_MARGIN = 32;
 
   // Status queue
   localparam int unsigned STATUS_DEPTH = 4;
