@@ -36,10 +36,13 @@ module bhr_lane_llr
   localparam int unsigned ExtW = AppW + 1;
   localparam int unsigned ExtSatW = LLR_W + SO_FRAC;
   localparam int unsigned MagSatW = APPMAG_W + SO_FRAC;
+  localparam int unsigned DigitW = 2;
+  localparam int unsigned Digits = SO_W / DigitW;
   localparam int unsigned SoLowW = SO_W / 2;
-  localparam int unsigned SoHighW = SO_W - SoLowW;
-  localparam int unsigned ExtPartW = ExtSatW + SoHighW + 1;
-  localparam int unsigned MagPartW = MagSatW + SoHighW;
+  localparam int unsigned ExtPartW = ExtSatW + DigitW;
+  localparam int unsigned MagPartW = MagSatW + DigitW;
+  localparam int unsigned ExtHalfW = ExtSatW + SoLowW;
+  localparam int unsigned MagHalfW = MagSatW + SoLowW;
   localparam int unsigned ScaledW = ExtSatW + SO_W + 1;
   localparam int unsigned MagScaledW = MagSatW + SO_W;
   localparam int unsigned Quarters = 4;
@@ -128,14 +131,19 @@ module bhr_lane_llr
   logic                                               dec_q;
   logic        [              SO_W-1:0]               so_q;
 
-  // Stage 7: products with the two halves of SO
-  logic signed [          ExtPartW-1:0]               ext_low_q;
-  logic signed [          ExtPartW-1:0]               ext_high_q;
-  logic        [          MagPartW-1:0]               mag_low_q;
-  logic        [          MagPartW-1:0]               mag_high_q;
+  // Stage 7: products with each two bits of SO
+  logic signed [          ExtPartW-1:0]               ext_part_q    [    Digits];
+  logic        [          MagPartW-1:0]               mag_part_q    [    Digits];
   logic                                               dec_part_q;
 
-  // Stage 8: sum and round
+  // Stage 8: products with the two halves of SO
+  logic signed [          ExtHalfW-1:0]               ext_low_q;
+  logic signed [          ExtHalfW-1:0]               ext_high_q;
+  logic        [          MagHalfW-1:0]               mag_low_q;
+  logic        [          MagHalfW-1:0]               mag_high_q;
+  logic                                               dec_half_q;
+
+  // Stage 9: sum and round
   // The fraction bits only feed the rounding carry.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [           ScaledW-1:0]               ext_rounded;
@@ -145,7 +153,7 @@ module bhr_lane_llr
   logic        [MagScaledW-SO_FRAC-1:0]               mag_wide_q;
   logic                                               dec_wide_q;
 
-  // Stage 9: clamp and merge
+  // Stage 10: clamp and merge
   bhr_llr_t                                           llr_d;
   bhr_llr_t                                           llr_q;
 
@@ -257,14 +265,26 @@ module bhr_lane_llr
     end
   end
 
-  // Multiply by the low and high halves of SO
-  // Two short products replace one long one, and their sum is taken with the rounding.
+  // Multiply by every two bits of SO
+  // Each product is one short add, and the partial products are summed over the next two
+  // stages, so that no stage holds a product together with the add that follows it.
   always_ff @(posedge clk_i) begin
-    ext_low_q  <= ExtPartW'(ext_q) * ExtPartW'($signed({1'b0, so_q[SoLowW-1:0]}));
-    ext_high_q <= ExtPartW'(ext_q) * ExtPartW'($signed({1'b0, so_q[SO_W-1:SoLowW]}));
-    mag_low_q  <= MagPartW'(mag_q) * MagPartW'(so_q[SoLowW-1:0]);
-    mag_high_q <= MagPartW'(mag_q) * MagPartW'(so_q[SO_W-1:SoLowW]);
+    for (int unsigned digit = 0; digit < Digits; digit++) begin
+      ext_part_q[digit] <= ExtPartW'(ext_q) * ExtPartW'($signed(
+          {1'b0, so_q[DigitW*digit+:DigitW]}
+      ));
+      mag_part_q[digit] <= MagPartW'(mag_q) * MagPartW'(so_q[DigitW*digit+:DigitW]);
+    end
     dec_part_q <= dec_q;
+  end
+
+  // Sum the products of each half of SO
+  always_ff @(posedge clk_i) begin
+    ext_low_q  <= ExtHalfW'(ext_part_q[0]) + (ExtHalfW'(ext_part_q[1]) <<< DigitW);
+    ext_high_q <= ExtHalfW'(ext_part_q[2]) + (ExtHalfW'(ext_part_q[3]) <<< DigitW);
+    mag_low_q  <= MagHalfW'(mag_part_q[0]) + (MagHalfW'(mag_part_q[1]) << DigitW);
+    mag_high_q <= MagHalfW'(mag_part_q[2]) + (MagHalfW'(mag_part_q[3]) << DigitW);
+    dec_half_q <= dec_part_q;
   end
 
   // Add the halves and the rounding constant, and drop the fraction
@@ -277,7 +297,7 @@ module bhr_lane_llr
   always_ff @(posedge clk_i) begin
     llr_wide_q <= ext_rounded[ScaledW-1:SO_FRAC];
     mag_wide_q <= mag_rounded[MagScaledW-1:SO_FRAC];
-    dec_wide_q <= dec_part_q;
+    dec_wide_q <= dec_half_q;
   end
 
   // Clamp and merge the bit fields
@@ -313,6 +333,9 @@ module bhr_lane_llr
                                                      y_i, erase_i, known_i, gap_i}))
   `BHR_ASSERT(OutputKnown_A, valid_o |-> !$isunknown({idx_o, llr_o}))
   `BHR_ASSERT(LlrRange_A, valid_o |-> llr_o.ext != LlrMostNegative)
+
+  // Check the digits of SO fill its two halves
+  `BHR_ASSERT_INIT(SoDigits_A, Digits == 4 && Digits * DigitW == SO_W && SoLowW == 2 * DigitW)
 
   // Check that the limited inputs still saturate the outputs
   `BHR_ASSERT_INIT(ExtLimit_A, ((LLR_MAX + 1) << SO_FRAC) - ScaleRound <= (1 << (ExtSatW - 1)) - 1)

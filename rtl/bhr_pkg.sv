@@ -89,7 +89,7 @@ package bhr_pkg;
   localparam int unsigned REC_LAT = 12;
   localparam int unsigned BMU_LAT = 8;
   localparam int unsigned SLOT_CYCLES = 64;
-  localparam int unsigned LLR_LAT = 9;
+  localparam int unsigned LLR_LAT = 10;
   localparam int unsigned SLOT_SPAN = REC_LAT + SLOT_CYCLES + BMU_LAT;
   localparam int unsigned WIN_LEAD = REC_LAT + BMU_LAT + LLR_LAT;
 
