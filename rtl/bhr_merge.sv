@@ -55,9 +55,9 @@ module bhr_merge
     return (buffer == BufferWidth'(MERGE_BUFS - 1)) ? '0 : buffer + 1'b1;
   endfunction
 
-  // Window buffers, even and odd bits of each beat
-  bhr_llr_t even_q[NumLanes][MERGE_BUFS][WIN_BEATS];
-  bhr_llr_t odd_q[NumLanes][MERGE_BUFS][WIN_BEATS];
+  // Window buffers, read at the head window's beat
+  bhr_llr_t even_out[NumLanes];
+  bhr_llr_t odd_out[NumLanes];
   meta_t meta_q[NumLanes][MERGE_BUFS];
 
   // Buffer state
@@ -123,17 +123,23 @@ module bhr_merge
     assign store_last[lane] = llr_valid_i[lane] && (llr_idx_i[lane] == '0);
   end
 
-  // Write buffer data
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
+  // Hold the even and odd bits of each beat, one array pair per lane
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_buffer
+    bhr_llr_t even_q[MERGE_BUFS][WIN_BEATS];
+    bhr_llr_t odd_q [MERGE_BUFS][WIN_BEATS];
+
+    always_ff @(posedge clk_i) begin
       if (store[lane]) begin
         if (llr_idx_i[lane][0]) begin
-          odd_q[lane][write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
+          odd_q[write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
         end else begin
-          even_q[lane][write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
+          even_q[write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
         end
       end
     end
+
+    assign even_out[lane] = even_q[head.buffer][beat_q];
+    assign odd_out[lane]  = odd_q[head.buffer][beat_q];
   end
 
   // Record window on allocation
@@ -215,8 +221,8 @@ module bhr_merge
     beat.training = head_meta.training;
     beat.first = head_meta.first && (beat_q == '0);
     beat.last = head_meta.last && (beat_q == head_meta.last_beat);
-    beat.bit1 = odd_q[head.lane][head.buffer][beat_q];
-    beat.bit0 = head_complete ? even_q[head.lane][head.buffer][beat_q] : llr_i[head.lane];
+    beat.bit1 = odd_out[head.lane];
+    beat.bit0 = head_complete ? even_out[head.lane] : llr_i[head.lane];
   end
 
   // Step beat and free buffers
