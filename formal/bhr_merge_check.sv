@@ -166,7 +166,9 @@ module bhr_merge_check
   end
 
   // Merge under test
-  bhr_merge u_merge (
+  bhr_merge #(
+      .DescSpacing(SlotSpacing)
+  ) u_merge (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .win_valid_i  (win_valid),

@@ -4,7 +4,10 @@
 
 module bhr_merge
   import bhr_pkg::*;
-(
+#(
+    // Cycles between two descriptors of a lane, shorter only in the proof harness
+    parameter int unsigned DescSpacing = WIN_BITS
+) (
     input logic clk_i,
     input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
 
@@ -368,7 +371,7 @@ module bhr_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_since_q <= '{default: SLOT_CYCLES};
+      desc_since_q <= '{default: DescSpacing};
       cycle_q <= 0;
       freed_q <= '{default: '{default: -1}};
       full_rate_q <= 1'b1;
@@ -377,7 +380,7 @@ module bhr_merge
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (win_valid_i[lane]) begin
           desc_since_q[lane] <= 1;
-        end else if (desc_since_q[lane] < SLOT_CYCLES) begin
+        end else if (desc_since_q[lane] < DescSpacing) begin
           desc_since_q[lane] <= desc_since_q[lane] + 1;
         end
       end
@@ -417,7 +420,7 @@ module bhr_merge
                     check_idx[lane]
                 ) == check_idx[lane] + 1'b1)
     `BHR_ASSERT(DescRoom_A, win_valid_i[lane] |-> !desc_full[lane] || desc_pop[lane])
-    `BHR_ASSERT(DescSpacing_A, win_valid_i[lane] |-> desc_since_q[lane] >= SLOT_CYCLES)
+    `BHR_ASSERT(DescSpacing_A, win_valid_i[lane] |-> desc_since_q[lane] >= DescSpacing)
 
     // Check a reused buffer was free long enough, until the output first stalls
     assign credit_reuse[lane] = win_full[lane] && freed_q[lane][alloc_ptr_q[lane]] >= 0;
