@@ -11,9 +11,9 @@ coverage_off -file "*rtl/bhr_bmu.sv" -lines 115-138
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 206-248
 coverage_off -file "*rtl/bhr_coef.sv" -lines 408-421
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227
-coverage_off -file "*rtl/bhr_lane.sv" -lines 340-406
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 176-211
-coverage_off -file "*rtl/bhr_merge.sv" -lines 338-394
+coverage_off -file "*rtl/bhr_lane.sv" -lines 404-470
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 174-209
+coverage_off -file "*rtl/bhr_merge.sv" -lines 356-465
 
 // Elaboration checks
 // BHR_ASSERT_INIT is an initial block that stops the run when a parameter check fails. It
@@ -26,11 +26,12 @@ coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 46
 coverage_off -file "*rtl/bhr_ingress_intake.sv" -lines 60
 coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 50-53
+coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 350
 coverage_off -file "*rtl/bhr_ingress_stream.sv" -lines 55-57
-coverage_off -file "*rtl/bhr_lane.sv" -lines 319
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 166-168
-coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 318-319
-coverage_off -file "*rtl/bhr_merge.sv" -lines 334-336
+coverage_off -file "*rtl/bhr_lane.sv" -lines 381-383
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 161-163
+coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 338-342
+coverage_off -file "*rtl/bhr_merge.sv" -lines 343-354
 coverage_off -file "*rtl/bhr_merge_fifo.sv" -lines 70
 
 // Adaptation port tied off
@@ -99,6 +100,6 @@ coverage_off -file "*rtl/bhr_coef_access.sv" -lines 77-86
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 73-74
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 76-77
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 86-87
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 57-58
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 67-68
-coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 80-87
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 58-59
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 68-69
+coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 83-90

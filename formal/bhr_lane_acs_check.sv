@@ -35,8 +35,9 @@ module bhr_lane_acs_check
     input logic                                apri_bit_i,
 
     input logic start_i,
-    input logic chain_i,
     input logic run_i,
+    input logic load_i,
+    input logic chain_i,
 
     output logic spread_reached_o,
     output logic compare_reached_o
@@ -133,14 +134,35 @@ module bhr_lane_acs_check
   assign gamma = costs_of(channel_i, apri_i, apri_bit_i);
 
   // Engine under test
-  // A chained start is fed the engine's own metrics. They stand for the end state of the source
-  // engine, which runs in the same direction on costs of the same form.
+  // A chained engine copies the engine's own metrics, or zero, in the cycle before a start. They
+  // stand for the end state of the source engine, which runs in the same direction on costs of
+  // the same form. The engine does not step in the cycle of the copy, so a chained start steps
+  // from the metrics it holds.
   logic [NPAT-1:0][GammaWidth-1:0] gamma_out;
   metric_vec_t enter_out;
   metric_vec_t metric_out;
+  logic load;
+  logic loaded_q;
+  logic load_chain_q;
   logic chain;
 
-  assign chain = CHAINED && chain_i;
+  assign load = CHAINED && load_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      load_chain_q <= chain_i;
+    end
+  end
+
+  assign chain = CHAINED && load_chain_q;
 
   bhr_lane_acs #(
       .BACKWARD(BACKWARD),
@@ -154,8 +176,9 @@ module bhr_lane_acs_check
       .rst_ni  (rst_ni),
       .gamma_i (gamma),
       .start_i (start_i),
-      .chain_i (chain),
       .run_i   (run_i),
+      .load_i  (load),
+      .chain_i (chain_i),
       .init_i  (metric_out),
       .gamma_o (gamma_out),
       .enter_o (enter_out),
@@ -311,6 +334,10 @@ module bhr_lane_acs_check
       assume (!run_i || fresh);
       assume (!start_i || !chain);
     end
+    if (rst_ni && CHAINED) begin
+      assume (!start_i || loaded_q);
+      assume (!load_i || !run_i);
+    end
   end
 
   // Prove a group, take it as given, or leave it out
@@ -399,6 +426,10 @@ module bhr_lane_acs_check
   `BHR_ASSUME(ApriRange_M, apri_i <= ApriWidth'(ApriCap))
   `BHR_ASSUME(RunAfterStart_M, run_i && !started_q |-> fresh)
   `BHR_ASSUME(ChainAfterStart_M, start_i && chain |-> started_q)
+  if (CHAINED) begin : g_load_rules
+    `BHR_ASSUME(LoadBeforeStart_M, start_i |-> loaded_q)
+    `BHR_ASSUME(LoadWithoutStep_M, load_i |-> !run_i)
+  end
   for (genvar pattern = 0; pattern < NPAT; pattern++) begin : g_channel_range
     `BHR_ASSUME(ChannelRange_M, int'(channel_i[pattern]) <= int'(CostCap))
   end

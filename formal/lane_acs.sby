@@ -1,6 +1,7 @@
 [tasks]
 forward_compare invariant
 forward_engine engine
+forward_plain_engine engine
 forward_span1 invariant
 forward_span2 invariant
 forward_span3_0 invariant
@@ -13,6 +14,7 @@ forward_relative invariant
 forward_cover cover
 backward_compare invariant
 backward_engine engine
+backward_plain_engine engine
 backward_span1 invariant
 backward_span2 invariant
 backward_span3_0 invariant
@@ -39,6 +41,7 @@ smtbmc bitwuzla
 [script]
 forward_compare: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=2 -G EngineProof=0 -G SpreadProof=0 -G RelativeProof=0
 forward_engine: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=2 -G SpreadProof=0 -G RelativeProof=0
+forward_plain_engine: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G CHAINED=0 -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=2 -G SpreadProof=0 -G RelativeProof=0
 forward_span1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=1
 forward_span2: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=2
 forward_span3_0: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3 -G PairSlices=2 -G PairSlice=0
@@ -51,6 +54,7 @@ forward_relative: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs
 forward_cover: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=0 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=0 -G EngineProof=0 -G SpreadProof=0 -G RelativeProof=0
 backward_compare: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=2 -G EngineProof=0 -G SpreadProof=0 -G RelativeProof=0
 backward_engine: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=2 -G SpreadProof=0 -G RelativeProof=0
+backward_plain_engine: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G CHAINED=0 -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=2 -G SpreadProof=0 -G RelativeProof=0
 backward_span1: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=1
 backward_span2: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=2
 backward_span3_0: read_slang -D SYNTHESIS -D FORMAL -I . bhr_pkg.sv bhr_lane_acs.sv bhr_lane_acs_check.sv --top bhr_lane_acs_check -G BACKWARD=1 -G MetricWidth=6 -G CostCap=3 -G ApriCap=4 -G CompareProof=1 -G EngineProof=0 -G SpreadProof=2 -G RelativeProof=0 -G PairSpan=3 -G PairSlices=2 -G PairSlice=0

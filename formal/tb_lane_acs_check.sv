@@ -9,9 +9,9 @@ module tb_lane_acs_check;
   localparam time ClockPeriod = 1.666ns;
   localparam int unsigned ResetCycles = 5;
   localparam int unsigned PhaseCycles = 5000;
-  localparam int unsigned NumEngines = 4;
+  localparam int unsigned NumEngines = 8;
 
-  // Reduced size of the proofs and the real size, each forward and backward
+  // Reduced size of the proofs and the real size, each forward and backward, chained and plain
   localparam int unsigned SmallWidth = 6;
   localparam int unsigned SmallCost = 3;
   localparam int unsigned SmallApri = 4;
@@ -19,8 +19,9 @@ module tb_lane_acs_check;
   logic clk;
   logic rst_n;
   logic start;
-  logic chain;
   logic run;
+  logic load;
+  logic chain;
   logic apri_bit;
   logic [NumEngines-1:0] spread_reached;
   logic [NumEngines-1:0] compare_reached;
@@ -42,10 +43,12 @@ module tb_lane_acs_check;
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     localparam bit Backward = engine[0];
     localparam bit Small = engine[1];
+    localparam bit Chained = !engine[2];
 
     if (Small) begin : g_small
       bhr_lane_acs_check #(
           .BACKWARD(Backward),
+          .CHAINED(Chained),
           .MetricWidth(SmallWidth),
           .CostCap(SmallCost),
           .ApriCap(SmallApri)
@@ -56,14 +59,16 @@ module tb_lane_acs_check;
           .apri_i           (small_apri),
           .apri_bit_i       (apri_bit),
           .start_i          (start),
-          .chain_i          (chain),
           .run_i            (run),
+          .load_i           (load),
+          .chain_i          (chain),
           .spread_reached_o (spread_reached[engine]),
           .compare_reached_o(compare_reached[engine])
       );
     end else begin : g_full
       bhr_lane_acs_check #(
           .BACKWARD(Backward),
+          .CHAINED(Chained),
           .MetricWidth(METRIC_W),
           .CostCap(COST_CAP),
           .ApriCap(APRI_CAP)
@@ -74,8 +79,9 @@ module tb_lane_acs_check;
           .apri_i           (apri),
           .apri_bit_i       (apri_bit),
           .start_i          (start),
-          .chain_i          (chain),
           .run_i            (run),
+          .load_i           (load),
+          .chain_i          (chain),
           .spread_reached_o (spread_reached[engine]),
           .compare_reached_o(compare_reached[engine])
       );
@@ -115,6 +121,7 @@ module tb_lane_acs_check;
   bit lane_slots;
   int unsigned slot_step;
   bit begun;
+  bit start_next;
 
   // Draw the costs of one step
   // Marching phases charge the cap to every pattern with one bit set, moving that bit one place
@@ -145,22 +152,31 @@ module tb_lane_acs_check;
   endtask
 
   // Start and run as the lane does, or at random
+  // Every start follows a cycle that copies the start metrics and does not step, and the chain
+  // flag of that copy decides whether the start continues or begins from zero.
   task automatic draw_control();
-    if (lane_slots) begin
-      if (slot_step == 0 && chance(idle_percent)) begin
-        start = 1'b0;
-        run   = 1'b0;
-      end else begin
-        start = slot_step == 0;
-        run = 1'b1;
-        slot_step = (slot_step == WIN_BITS - 1) ? 0 : slot_step + 1;
-      end
-    end else begin
-      start = chance(5) || !begun;
-      run   = !chance(idle_percent);
+    if (start_next) begin
+      start = 1'b1;
+      run = lane_slots || !chance(idle_percent);
+      load = 1'b0;
+      start_next = 1'b0;
+      slot_step = 1;
+      begun = begun || (run && !chain);
+      return;
     end
-    chain = begun && chance(50);
-    begun = begun || (start && run && !chain);
+    start = 1'b0;
+    if (lane_slots && slot_step != 0) begin
+      run = 1'b1;
+      load = 1'b0;
+      slot_step = (slot_step == WIN_BITS - 1) ? 0 : slot_step + 1;
+    end else begin
+      load = lane_slots ? !chance(idle_percent) : chance(5) || !begun;
+      run = !load && !lane_slots && !chance(idle_percent);
+    end
+    if (load) begin
+      chain = begun && chance(50);
+      start_next = 1'b1;
+    end
   endtask
 
   task automatic pick_phase();
@@ -195,17 +211,19 @@ module tb_lane_acs_check;
       compare_hits[engine] = 0;
     end
 
-    // Reset with a falling edge before the first clock, and start the first step
+    // Reset with a falling edge before the first clock, then copy zero metrics for the first start
     rst_n = 1'b1;
     pick_phase();
     draw_costs();
-    start = 1'b1;
-    run   = 1'b1;
+    start = 1'b0;
+    run = 1'b0;
+    load = 1'b0;
     chain = 1'b0;
     #(ClockPeriod / 4) rst_n = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     begun = 1'b0;
+    start_next = 1'b0;
 
     // Run random phases
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
@@ -223,8 +241,8 @@ module tb_lane_acs_check;
       $display("engine %0d: spread bound reached %0d times, compare bound %0d times", engine,
                spread_hits[engine], compare_hits[engine]);
     end
-    for (int engine = 2; engine < NumEngines; engine++) begin
-      if (spread_hits[engine] == 0 || compare_hits[engine] == 0) begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (engine[1] && (spread_hits[engine] == 0 || compare_hits[engine] == 0)) begin
         $display("reduced engine %0d never reached a bound", engine);
         failed = 1'b1;
       end

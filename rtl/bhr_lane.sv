@@ -24,8 +24,9 @@ module bhr_lane
 );
 
   // Cycles counted from the slot start
+  // F and B run CHAIN_LAG cycles behind FA and BA, on records delayed by as much.
   localparam int unsigned StepLead = REC_LAT + BMU_LAT + 1;
-  localparam int unsigned WinLead = StepLead + LLR_LAT - 1;
+  localparam int unsigned WinLead = StepLead + CHAIN_LAG + LLR_LAT - 1;
   localparam int unsigned LeadW = $clog2(WinLead + 1);
   localparam int unsigned RecToStep = BMU_LAT + 1;
 
@@ -50,21 +51,31 @@ module bhr_lane
   logic lead_active_q;
   logic [LeadW-1:0] lead_count_q;
   logic rec_load;
+  logic lag_rec_load;
+  logic acq_load;
   logic step_load;
   logic win_load;
 
   // Record phase
   logic [NSTREAM-1:0] parity_q;
+  bhr_rec_t f_rec_q;
+  bhr_rec_t b_rec_q;
+  bhr_rec_t [NSTREAM-1:0] bmu_rec;
   bit_info_t bit_info_q[RecToStep];
 
-  // Step phase
+  // Acquisition steps
+  logic acq_active_q;
+  logic [WIN_IDX_W-1:0] acq_step_q;
+  logic [NSTREAM-1:0] load_q;
+  logic f_from_acq_q;
+  logic b_from_acq_q;
+
+  // F and B steps
   logic step_active_q;
   logic step_first_q;
   logic [NSTREAM-1:0] start_q;
   logic [WIN_IDX_W-1:0] step_q;
   logic [NSTREAM-1:0] run_q;
-  logic f_from_acq_q;
-  logic b_from_acq_q;
   logic write_dir_q;
   logic read_dir_q;
   logic last_dir_q;
@@ -98,9 +109,11 @@ module bhr_lane
   bhr_win_t win_q;
 
   // Time the phases of a slot
-  assign rec_load  = lead_active_q && lead_count_q == LeadW'(REC_LAT - 1);
-  assign step_load = lead_active_q && lead_count_q == LeadW'(StepLead - 1);
-  assign win_load  = lead_active_q && lead_count_q == LeadW'(WinLead - 1);
+  assign rec_load     = lead_active_q && lead_count_q == LeadW'(REC_LAT - 1);
+  assign lag_rec_load = lead_active_q && lead_count_q == LeadW'(REC_LAT + CHAIN_LAG - 1);
+  assign acq_load     = lead_active_q && lead_count_q == LeadW'(StepLead - 1);
+  assign step_load    = lead_active_q && lead_count_q == LeadW'(StepLead + CHAIN_LAG - 1);
+  assign win_load     = lead_active_q && lead_count_q == LeadW'(WinLead - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,75 +141,124 @@ module bhr_lane
     end
   end
 
-  // Switch the BMU parities with the first record
+  // Delay the F and B records
+  always_ff @(posedge clk_i) begin
+    f_rec_q <= rec_i[STR_F];
+    b_rec_q <= rec_i[STR_B];
+  end
+
+  assign bmu_rec[STR_FA] = rec_i[STR_FA];
+  assign bmu_rec[STR_F]  = f_rec_q;
+  assign bmu_rec[STR_BA] = rec_i[STR_BA];
+  assign bmu_rec[STR_B]  = b_rec_q;
+
+  // Switch the BMU parities with the first record of each stream
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parity_q <= '0;
-    end else if (rec_load) begin
-      parity_q[STR_FA] <= slot_q.fa_parity;
-      parity_q[STR_F]  <= slot_q.f_parity;
-      parity_q[STR_BA] <= slot_q.ba_parity;
-      parity_q[STR_B]  <= slot_q.b_parity;
+    end else begin
+      if (rec_load) begin
+        parity_q[STR_FA] <= slot_q.fa_parity;
+        parity_q[STR_BA] <= slot_q.ba_parity;
+      end
+      if (lag_rec_load) begin
+        parity_q[STR_F] <= slot_q.f_parity;
+        parity_q[STR_B] <= slot_q.b_parity;
+      end
     end
   end
 
   // Delay the B record fields to the step
   always_ff @(posedge clk_i) begin
     bit_info_q[0] <= '{
-        y: rec_i[STR_B].y0,
-        erase: rec_i[STR_B].erase,
-        known: rec_i[STR_B].known,
-        gap: rec_i[STR_B].gap
+        y: bmu_rec[STR_B].y0,
+        erase: bmu_rec[STR_B].erase,
+        known: bmu_rec[STR_B].known,
+        gap: bmu_rec[STR_B].gap
     };
     for (int unsigned stage = 1; stage < RecToStep; stage++) begin
       bit_info_q[stage] <= bit_info_q[stage-1];
     end
   end
 
-  // Count the 64 steps and pick the alpha directions
+  // Count the 64 acquisition steps
   // Every engine has its own copy of the step-0 flag, so that no flag drives the start
-  // selects of all four.
+  // selects of all four. F and B copy the acquisition end states in the cycle of step 0 of FA
+  // and BA, which is the last cycle those states are held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_active_q    <= 1'b0;
+      acq_step_q      <= '0;
+      start_q[STR_FA] <= 1'b0;
+      start_q[STR_BA] <= 1'b0;
+      run_q[STR_FA]   <= 1'b0;
+      run_q[STR_BA]   <= 1'b0;
+      load_q          <= '0;
+      f_from_acq_q    <= 1'b0;
+      b_from_acq_q    <= 1'b0;
+    end else if (acq_load) begin
+      acq_active_q    <= 1'b1;
+      acq_step_q      <= '0;
+      start_q[STR_FA] <= 1'b1;
+      start_q[STR_BA] <= 1'b1;
+      run_q[STR_FA]   <= slot_q.fa_valid;
+      run_q[STR_BA]   <= slot_q.ba_valid;
+      load_q[STR_F]   <= 1'b1;
+      load_q[STR_B]   <= 1'b1;
+      f_from_acq_q    <= slot_q.f_from_acq;
+      b_from_acq_q    <= slot_q.b_from_acq;
+    end else if (acq_active_q) begin
+      start_q[STR_FA] <= 1'b0;
+      start_q[STR_BA] <= 1'b0;
+      load_q          <= '0;
+      acq_step_q      <= acq_step_q + WIN_IDX_W'(1);
+      if (acq_step_q == LastStep) begin
+        acq_active_q  <= 1'b0;
+        run_q[STR_FA] <= 1'b0;
+        run_q[STR_BA] <= 1'b0;
+      end
+    end
+  end
+
+  // Count the 64 steps of F and B and pick the alpha directions
   // F writes in the direction opposite to the F job before it, which is the one B reads.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_active_q <= 1'b0;
-      step_first_q  <= 1'b0;
-      start_q       <= '0;
-      step_q        <= '0;
-      run_q         <= '0;
-      f_from_acq_q  <= 1'b0;
-      b_from_acq_q  <= 1'b0;
-      write_dir_q   <= 1'b0;
-      read_dir_q    <= 1'b0;
-      last_dir_q    <= 1'b0;
+      step_active_q  <= 1'b0;
+      step_first_q   <= 1'b0;
+      start_q[STR_F] <= 1'b0;
+      start_q[STR_B] <= 1'b0;
+      step_q         <= '0;
+      run_q[STR_F]   <= 1'b0;
+      run_q[STR_B]   <= 1'b0;
+      write_dir_q    <= 1'b0;
+      read_dir_q     <= 1'b0;
+      last_dir_q     <= 1'b0;
     end else if (step_load) begin
-      step_active_q <= 1'b1;
-      step_first_q  <= 1'b1;
-      start_q       <= '1;
-      step_q        <= '0;
-      run_q[STR_FA] <= slot_q.fa_valid;
-      run_q[STR_F]  <= slot_q.f_valid;
-      run_q[STR_BA] <= slot_q.ba_valid;
-      run_q[STR_B]  <= slot_q.b_valid;
-      f_from_acq_q  <= slot_q.f_from_acq;
-      b_from_acq_q  <= slot_q.b_from_acq;
-      write_dir_q   <= last_dir_q ^ slot_q.f_valid;
-      read_dir_q    <= last_dir_q;
-      last_dir_q    <= last_dir_q ^ slot_q.f_valid;
+      step_active_q  <= 1'b1;
+      step_first_q   <= 1'b1;
+      start_q[STR_F] <= 1'b1;
+      start_q[STR_B] <= 1'b1;
+      step_q         <= '0;
+      run_q[STR_F]   <= slot_q.f_valid;
+      run_q[STR_B]   <= slot_q.b_valid;
+      write_dir_q    <= last_dir_q ^ slot_q.f_valid;
+      read_dir_q     <= last_dir_q;
+      last_dir_q     <= last_dir_q ^ slot_q.f_valid;
     end else if (step_active_q) begin
-      step_first_q <= 1'b0;
-      start_q      <= '0;
-      step_q       <= step_q + WIN_IDX_W'(1);
+      step_first_q   <= 1'b0;
+      start_q[STR_F] <= 1'b0;
+      start_q[STR_B] <= 1'b0;
+      step_q         <= step_q + WIN_IDX_W'(1);
       if (step_q == LastStep) begin
         step_active_q <= 1'b0;
-        run_q         <= '0;
+        run_q[STR_F]  <= 1'b0;
+        run_q[STR_B]  <= 1'b0;
       end
     end
   end
 
   // Chain F to FA and B to BA
-  // The from_acq flags choose between two finished ACS results in the engine, so they do not
-  // fan out in front of an adder.
   assign init[STR_FA]  = '0;
   assign init[STR_BA]  = '0;
   assign init[STR_F]   = metric[STR_FA];
@@ -213,7 +275,7 @@ module bhr_lane
     ) u_bmu (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .rec_i   (rec_i[stream]),
+        .rec_i   (bmu_rec[stream]),
         .parity_i(parity_q[stream]),
         .snap_i  (snap_i),
         .gamma_o (gamma[stream]),
@@ -228,8 +290,9 @@ module bhr_lane
         .rst_ni  (rst_ni),
         .gamma_i (gamma[stream]),
         .start_i (start_q[stream]),
-        .chain_i (chain[stream]),
         .run_i   (run_q[stream]),
+        .load_i  (load_q[stream]),
+        .chain_i (chain[stream]),
         .init_i  (init[stream]),
         .gamma_o (step_gamma[stream]),
         .enter_o (enter[stream]),
@@ -317,6 +380,7 @@ module bhr_lane
   // Check the lead-in fits between slots and matches the merge's figure
   `BHR_ASSERT_INIT(LeadFits_A, REC_LAT >= 2 && WinLead < SLOT_CYCLES)
   `BHR_ASSERT_INIT(WinLead_A, WinLead == WIN_LEAD)
+  `BHR_ASSERT_INIT(ChainLag_A, CHAIN_LAG == 1)
 
   // Check the slots
   `BHR_ASSERT_KNOWN(SlotStartKnown_A, slot_start_i)

@@ -6,7 +6,7 @@ module bhr_lane_acs
   import bhr_pkg::*;
 #(
     parameter bit BACKWARD = 1'b0,
-    // Builds the second ACS that starts a job from init_i
+    // Builds the start register that a job copies from init_i a cycle before its first step
     parameter bit CHAINED = 1'b0,
     // Reduced sizes are for the formal proofs only
     parameter int unsigned MetricWidth = METRIC_W,
@@ -23,10 +23,11 @@ module bhr_lane_acs
     input logic [NPAT-1:0][GammaWidth-1:0] gamma_i,
 
     input logic                               start_i,
-    input logic                               chain_i,
     input logic                               run_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only a chained engine reads the metrics it starts from.
+    // Only a chained engine copies the metrics it starts from.
+    input logic                               load_i,
+    input logic                               chain_i,
     input logic [NSTATE-1:0][MetricWidth-1:0] init_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -45,8 +46,8 @@ module bhr_lane_acs
   diff_vec_t   diff_d;
   diff_vec_t   diff_q;
   metric_vec_t loop_next;
-  metric_vec_t fresh_next;
-  metric_vec_t chain_next;
+  metric_vec_t start_next;
+  metric_vec_t start_metric;
   metric_vec_t metric_d;
   metric_vec_t metric_q;
 
@@ -109,33 +110,35 @@ module bhr_lane_acs
   // Step from the register
   assign loop_next = step(metric_q, gamma_q, diff_q);
 
-  // Step from equal metrics: the cheaper branch alone, as the ACS with zero inputs picks it
-  always_comb begin
-    for (int unsigned state = 0; state < NSTATE; state++) begin
-      fresh_next[state] = diff_q[state][DiffW-1] ? MetricWidth'(gamma_q[branch_pattern(state, 1)]) :
-          MetricWidth'(gamma_q[branch_pattern(state, 0)]);
-    end
-  end
-
-  // Step from the metrics of another engine
+  // Start a chained engine from its own copy of the metrics, taken in the cycle before step 0
+  // The copy is the source engine's end state, or equal metrics of zero without an acquisition.
+  // Stepping from a register of its own keeps every path of the engine register, ACS, register.
   if (CHAINED) begin : g_chain
-    assign chain_next = step(init_i, gamma_q, diff_q);
-  end else begin : g_fresh_only
-    assign chain_next = fresh_next;
+    metric_vec_t init_q;
+
+    always_ff @(posedge clk_i) begin
+      if (load_i) begin
+        init_q <= chain_i ? init_i : '0;
+      end
+    end
+
+    assign start_metric = init_q;
+    assign start_next   = step(init_q, gamma_q, diff_q);
+  end else begin : g_fresh
+    // Step from equal metrics: the cheaper branch alone, as the ACS with zero inputs picks it
+    assign start_metric = '0;
+    always_comb begin
+      for (int unsigned state = 0; state < NSTATE; state++) begin
+        start_next[state] = diff_q[state][DiffW-1] ? MetricWidth
+            '(gamma_q[branch_pattern(state, 1)]) : MetricWidth'(gamma_q[branch_pattern(state, 0)]);
+      end
+    end
   end
 
   // Pick the start after the adders
-  // The start flags select between finished results, so their fan-out settles while the sums
-  // are formed and the loop stays register, ACS, register.
-  always_comb begin
-    if (!start_i) begin
-      metric_d = loop_next;
-    end else if (chain_i) begin
-      metric_d = chain_next;
-    end else begin
-      metric_d = fresh_next;
-    end
-  end
+  // The start flag selects between finished results, so its fan-out settles while the sums
+  // are formed.
+  assign metric_d = start_i ? start_next : loop_next;
 
   // Hold while idle, so the acquisition end state waits for the next slot
   always_ff @(posedge clk_i) begin
@@ -145,15 +148,7 @@ module bhr_lane_acs
   end
 
   // Give the metrics entering the step, for the alpha buffer and the LLR former
-  always_comb begin
-    if (!start_i) begin
-      enter_o = metric_q;
-    end else if (chain_i && CHAINED) begin
-      enter_o = init_i;
-    end else begin
-      enter_o = '0;
-    end
-  end
+  assign enter_o  = start_i ? start_metric : metric_q;
 
   assign gamma_o  = gamma_q;
   assign metric_o = metric_q;
@@ -169,8 +164,11 @@ module bhr_lane_acs
 
   // Check the start flags
   `BHR_ASSERT_KNOWN(StartKnown_A, start_i)
-  if (!CHAINED) begin : g_chain_check
-    `BHR_ASSERT(ChainBuilt_A, !(run_i && start_i && chain_i))
+  if (CHAINED) begin : g_load_check
+    `BHR_ASSERT_KNOWN(LoadKnown_A, load_i)
+    `BHR_ASSERT(LoadBeforeStart_A, run_i && start_i |-> $past(load_i))
+  end else begin : g_chain_check
+    `BHR_ASSERT(ChainBuilt_A, !(load_i && chain_i))
   end
 
 `ifndef SYNTHESIS

@@ -89,9 +89,12 @@ package bhr_pkg;
   localparam int unsigned REC_LAT = 12;
   localparam int unsigned BMU_LAT = 8;
   localparam int unsigned SLOT_CYCLES = 64;
+  // F and B step one cycle behind FA and BA, so that the end states of the acquisitions are
+  // copied from a register rather than from the last step.
+  localparam int unsigned CHAIN_LAG = 1;
   localparam int unsigned LLR_LAT = 10;
-  localparam int unsigned SLOT_SPAN = REC_LAT + SLOT_CYCLES + BMU_LAT;
-  localparam int unsigned WIN_LEAD = REC_LAT + BMU_LAT + LLR_LAT;
+  localparam int unsigned SLOT_SPAN = REC_LAT + SLOT_CYCLES + BMU_LAT + CHAIN_LAG;
+  localparam int unsigned WIN_LEAD = REC_LAT + BMU_LAT + CHAIN_LAG + LLR_LAT;
 
   // Merge buffers and their credits
   localparam int unsigned MERGE_BUFS = 3;
