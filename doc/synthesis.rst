@@ -144,27 +144,27 @@ A path belongs to the unit in which it ends. Cells and area count every place of
    * - Lane ACS
      - ``bhr_lane_acs``
      - 8
-     - 28,070
-     - 4,418
-     - -63.2
-     - 25
-     - ``g_stream[0].u_acs/metric_q`` to ``g_stream[1].u_acs/metric_q`` (chained start)
+     - 27,758
+     - 4,604
+     - -160.1
+     - 26
+     - ``u_lane/start_q[1]`` to ``g_stream[1].u_acs/metric_q`` (start select of F)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 17,410
-     - 2,851
-     - -47.8
-     - 24
-     - ``u_llr/so_q`` to ``u_llr/ext_low_q``
+     - 17,570
+     - 2,866
+     - +131.8
+     - 25
+     - ``u_llr/min_zero_q`` to ``u_llr/ext_q``
    * - Merge
      - ``bhr_merge``
      - 1
-     - 6,514
-     - 926
-     - +372.6
-     - 10
-     - ``u_merge/write_ptr_q`` to ``u_merge/odd_q``
+     - 9,578
+     - 1,378
+     - +116.6
+     - 14
+     - ``u_merge/write_ptr_q`` to ``u_merge/g_buffer[1].odd_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
@@ -184,9 +184,9 @@ A path belongs to the unit in which it ends. Cells and area count every place of
    * - Lane (whole)
      - ``bhr_lane``
      - 2
-     - 585,120
-     - 86,238
-     - -219.4
+     - 585,416
+     - 86,451
+     - -219.7
      - 35
      - as the BMU
    * - Coefficient bank (whole)
@@ -199,6 +199,39 @@ A path belongs to the unit in which it ends. Cells and area count every place of
      - ``u_access/req_q`` to ``dirty_q``
 
 Levels count the cells of the path after the launching register, buffers included. The synthesizer builds most of these sums as chains of full adders. The remaining BMU paths are each a single product of at most 26 by 8 bits (the square times the reciprocal), 13 by 13 bits (the square) or 12 by 7 bits (a half tap product), which a faster carry network would fit into the period.
+
+The recursion engines, the LLR former and the merge meet the clock with a wide margin when each is synthesized alone, as the table below shows. In the whole design the synthesizer cannot reach the clock on the BMU paths, so it aims at the period that those paths reach and builds every other path only as fast as that aim needs. The engines' sums then become ripple chains behind a shared select, which is why ``u_acs/metric_q`` fails there. Their figures must be taken again once the BMU meets the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16
+
+   * - Run
+     - Cells
+     - Worst setup slack, timing report (ps)
+     - Period, layout estimate (ps)
+   * - ``make synth TOP=bhr_lane_acs SYNTH_UNITS=`` (forward, plain)
+     - 6,193
+     - +573.0
+     - 583
+   * - The same with ``SYNTH_PARAMS=CHAINED=1`` (forward, chained)
+     - 8,429
+     - +491.1
+     - 688
+   * - The same with ``SYNTH_PARAMS='BACKWARD=1 CHAINED=1'`` (backward, chained)
+     - 8,475
+     - +498.1
+     - 687
+   * - ``make synth TOP=bhr_lane_llr SYNTH_UNITS=``
+     - 14,278
+     - +1071.5
+     - 527
+   * - ``make synth TOP=bhr_merge SYNTH_UNITS=``
+     - 44,050
+     - +594.1
+     - 630
+
+The worst slack of a unit alone is on a path through its ports, which carry 30% of the period each. Inside a chained engine the longest path runs from its start register through its ACS into the metric register.
 
 Failing ends
 ~~~~~~~~~~~~
@@ -228,11 +261,8 @@ Failing ends
      - -90.6
      - 88
    * - ``u_acs/metric_q``
-     - -63.2
-     - 104
-   * - ``u_llr/ext_low_q``
-     - -47.8
-     - 6
+     - -160.1
+     - 942
    * - ``u_csr/u_dropped_status_count/count_q``
      - -40.1
      - 23
@@ -263,16 +293,16 @@ The layout flow is limited to 40,000 cells a block, so the whole design (640,680
      - Measured by ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``. A full BMU is about 66,700 cells.
    * - ``bhr_lane_acs``
      - whole
-     - about 3,500
-     - Laid out four times, forward and backward, each plain and chained
+     - 6,193 plain, 8,429 chained
+     - Laid out four times, forward and backward, each plain and chained. Measured forward by ``make synth TOP=bhr_lane_acs SYNTH_UNITS=``, with ``SYNTH_PARAMS=CHAINED=1`` for the chained engine.
    * - ``bhr_lane_llr``
      - whole
-     - 8,705
-     -
+     - 14,278
+     - Measured by ``make synth TOP=bhr_lane_llr SYNTH_UNITS=``
    * - ``bhr_merge``
      - whole
-     - 6,514
-     -
+     - 44,050
+     - Measured by ``make synth TOP=bhr_merge SYNTH_UNITS=``
    * - ``bhr_coef``
      - whole
      - 31,887

@@ -1,7 +1,7 @@
 bhr_lane
 ========
 
-A lane runs one slot at a time. A slot holds four jobs of 64 trellis steps each: the forward acquisition FA, the forward recursion F, the backward acquisition BA and the backward recursion B. Every job has its own branch metric unit and its own recursion engine, and all four advance one radix-2 step per cycle in lockstep. F writes the forward metrics of its window into the alpha buffer. B reads them back in reverse order and hands alpha, beta and the branch costs of every bit to the LLR former, which returns one ``bhr_llr_t`` per cycle, bit 63 first. The block has two lanes, and the ingress gives them alternate positions.
+A lane runs one slot at a time. A slot holds four jobs of 64 trellis steps each: the forward acquisition FA, the forward recursion F, the backward acquisition BA and the backward recursion B. Every job has its own branch metric unit and its own recursion engine, and each advances one radix-2 step per cycle. FA and BA step together, and F and B step together one cycle later. F writes the forward metrics of its window into the alpha buffer. B reads them back in reverse order and hands alpha, beta and the branch costs of every bit to the LLR former, which returns one ``bhr_llr_t`` per cycle, bit 63 first. The block has two lanes, and the ingress gives them alternate positions.
 
 The unit is ``bhr_lane`` with two submodules. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (240 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
 
@@ -34,7 +34,7 @@ Interface
 Slot timing
 -----------
 
-Every slot follows one fixed timetable, whatever its jobs. Nothing inside a slot stalls. The table counts cycles from the slot start T.
+Every slot follows one fixed timetable, whatever its jobs. Nothing inside a slot stalls. The table counts cycles from the slot start T. S is the cycle of the first acquisition step, ``REC_LAT`` + ``BMU_LAT`` + 1, which is 21 with the present branch metric unit. F and B run ``CHAIN_LAG`` (1) cycle behind FA and BA.
 
 .. list-table::
    :header-rows: 1
@@ -45,19 +45,21 @@ Every slot follows one fixed timetable, whatever its jobs. Nothing inside a slot
    * - T
      - Jobs latched, SO of the B job latched from ``snap_i[b_parity]``
    * - T + 12 + c
-     - Record of step c enters the BMUs with the job parities, which switch at T + 12
-   * - T + 20 + c
-     - Branch costs and the a-priori term of step c leave the BMUs
-   * - T + 21 + c
-     - Recursion step c in all four engines. F writes alpha[c] for c up to 62, B reads alpha[62 - c] for c up to 62
-   * - T + 29
-     - ``win_valid_o`` high
-   * - T + 30 + c
+     - Record of step c arrives for every stream and enters the FA and BA units, whose parities switch at T + 12. The F and B records are registered first and enter their units at T + 13 + c, where their parities switch at T + 13.
+   * - T + S + c
+     - Step c of FA and BA
+   * - T + S
+     - F and B copy the held end states of FA and BA, or zero
+   * - T + S + 1 + c
+     - Step c of F and B. F writes alpha[c] for c up to 62, and B reads alpha[62 - c] for c up to 62
+   * - T + S + 10
+     - ``win_valid_o`` high (``WIN_LEAD``, 31)
+   * - T + S + 11 + c
      - ``llr_valid_o`` high with index 63 - c
-   * - T + 85
-     - End states of FA and BA valid and held for the next slot
+   * - T + S + 64
+     - End states of FA and BA valid, and held until the next slot copies them
 
-The last LLR of a window (index 0) leaves at T + 93. With input and output at full rate, the merge returns the window buffer 32 cycles after index 0 arrives, so the credit is back at T + 125. The ingress turns it into a slot start two cycles later, at T + 127, and the slot that needs the buffer again starts at T + 128. One cycle of the loop is spare, so no further cycle may be added between the slot start and the merge.
+The last LLR of a window (index 0) leaves at T + S + 74, which is T + 95. With input and output at full rate the merge frees the window buffer 32 cycles after index 0 arrives, at T + 127, and the ingress can start a slot two cycles later, at T + 129. The slot that needs the buffer again is three slots of the lane later and starts at T + 192, so the loop has 63 cycles to spare. Every cycle added to ``BMU_LAT`` or to the lane's own pipeline takes one of them. *bhr_merge*, section *Buffer credits*, gives the rule that checks this.
 
 The descriptor comes exactly one cycle before index 63 of its window. At back-to-back slots that is the cycle in which index 0 of the previous window leaves, so the merge must take the descriptor and that last LLR in one cycle. An empty descriptor is sent at the same offset and no LLRs follow it.
 
@@ -66,7 +68,7 @@ Recursion engines
 
 An engine first registers the 32 branch costs from its BMU together with the 16 differences of the two costs that enter each state. For the forward direction these are gamma({1, s}) - gamma({0, s}), and for the backward direction gamma({s, 1}) - gamma({s, 0}). In the step cycle each state forms both sums (metric plus cost) and, in parallel, the decision sum (metric one minus metric zero plus the cost difference). The sign bit of the decision sum, taken modulo 2^15, selects the smaller candidate, and a tie takes the candidate whose new bit is 0. The loop is therefore one three-input add, one select and the start and hold multiplexers.
 
-At step 0 the engine starts from the metrics given below instead of its register. This is the only point where an engine reads another, and it lets F and B take the acquisition end states in the cycle that FA and BA restart from zero. Each engine has its own registered step-0 flag, so the flag that drives the start select of one engine has 256 loads rather than the 1,024 of all four.
+At step 0 an engine steps from the start metrics given below instead of its register. FA and BA start from equal metrics, where the step reduces to the cheaper of the two branch costs into each state. F and B are chained engines with a start register of their own. In the cycle of step 0 of FA and BA, which is the last cycle in which the acquisitions still hold their end states, each chained engine copies the end state of its acquisition, or zero, into that register, and its step 0 follows one cycle later from the copy. The copy is the only point where an engine reads another, and it is a plain register transfer, so every path that ends in a metric register runs through that engine's own ACS and its start select alone. Each engine has its own registered step-0 flag, so the flag that drives the start select of one engine has 256 loads rather than the 1,024 of all four.
 
 .. list-table::
    :header-rows: 1
@@ -81,7 +83,9 @@ At step 0 the engine starts from the metrics given below instead of its register
    * - B
      - End state of BA in the lane's previous slot when ``b_from_acq``, else all zero
 
-An engine steps only while its job is valid and otherwise holds its register. The hold keeps the acquisition end states for any time between slots, so F and B need no copy of them. The hold is local to each engine. No enable reaches the BMUs, the alpha buffer or the LLR former.
+An engine steps only while its job is valid and otherwise holds its register. The hold keeps the acquisition end states for any time between slots, until the next slot copies them. The hold is local to each engine. No enable reaches the BMUs, the alpha buffer or the LLR former.
+
+Because F and B step one cycle later than the acquisitions, their branch metric units finish with the snapshot one cycle later too. ``SLOT_SPAN``, the age at which the ingress takes a slot as finished with its snapshot, includes ``CHAIN_LAG`` for this reason.
 
 Alpha buffer
 ------------
@@ -93,7 +97,7 @@ alpha[63] is never written to the RAM. F stores it in a register at step 63, and
 LLR former
 ----------
 
-The former is a pipeline of nine register stages with one add or one multiply at most per stage. It carries the bit index and the B record fields (``y``, ``erase``, ``known``, ``gap``) along with the data.
+The former is a pipeline of ten register stages (``LLR_LAT``) with at most one add or one short product per stage. It carries the bit index and the B record fields (``y``, ``erase``, ``known``, ``gap``) along with the data.
 
 .. list-table::
    :header-rows: 1
@@ -121,12 +125,15 @@ The former is a pipeline of nine register stages with one add or one multiply at
      - APP = min1 - min0, ext = APP - a_s and abs(APP), side by side. ext is limited to +-32767 and abs(APP) to 65535
      - 16 bits signed, 16 bits
    * - 7
-     - ext and abs(APP) times the low four bits and the high four bits of SO
-     - 21 and 20 bits
+     - ext and abs(APP) times each two bits of SO, four products each
+     - 18 bits
    * - 8
-     - Sum of the two parts plus 512, shifted right by 10
-     - 15 and 14 bits
+     - Sum of the two products of each half of SO
+     - 20 bits
    * - 9
+     - Sum of the two halves plus 512, shifted right by 10
+     - 15 and 14 bits
+   * - 10
      - Clamp the LLR to -31 to +31 and the magnitude to 63, merge the record fields
      - ``bhr_llr_t``
 
@@ -137,7 +144,7 @@ SO belongs to the window. The lane latches it at the slot start, and the former 
 Control state and reset
 -----------------------
 
-The control state is reset by ``rst_ni``: the latched jobs, the slot lead-in counter, the BMU parities, the step counter, the engine run flags, the step-0 flags, the start selects, the alpha directions, the LLR valid pipeline and ``win_valid_o``. The metric registers, the cost registers, the alpha register, the latched SO and the LLR data stages are datapath and have no reset. Nothing depends on their value before the first slot that uses them.
+The control state is reset by ``rst_ni``: the latched jobs, the slot lead-in counter, the BMU parities, the two step counters, the engine run flags, the step-0 flags, the copy strobes, the start selects, the alpha directions, the LLR valid pipeline and ``win_valid_o``. The metric registers, the start registers of F and B, the delayed F and B records, the cost registers, the alpha register, the latched SO and the LLR data stages are datapath and have no reset. Nothing depends on their value before the first slot that uses them.
 
 Assertions
 ----------
@@ -148,6 +155,8 @@ Assertions
 
    * - Assertion
      - Checks
+   * - ``LeadFits_A``, ``WinLead_A``, ``ChainLag_A``
+     - Elaboration checks that the lead-in ends inside a slot, that the descriptor cycle equals ``WIN_LEAD``, on which the merge's credit check relies, and that F and B lag by one register
    * - ``SlotSpacing_A``
      - Slots of the lane start at least 64 cycles apart
    * - ``SlotKnown_A``, ``SlotStartKnown_A``, ``ScaleKnown_A``
@@ -162,6 +171,8 @@ Assertions
      - No read and write of one alpha entry in one cycle
    * - ``AlphaReadOrder_A``, ``AlphaLastOrder_A``
      - Every alpha read, and the alpha[63] register, holds the window of the previous F job: written before the read and not yet overwritten
+   * - ``LoadBeforeStart_A``, ``LoadKnown_A``, ``ChainBuilt_A``
+     - A chained engine steps from its start register only after a copy in the cycle before, and only a chained engine is asked to copy another's metrics
    * - ``MetricSpread_A``
      - The spread of every engine's metrics stays below 2^14
    * - ``MetricKnown_A``, ``RunKnown_A``
@@ -189,11 +200,13 @@ The table gives the figures of the two lanes in the whole design (``make synth``
      - Cells (both lanes)
      - Worst slack in the synthesis report
    * - Lane with its BMUs
-     - 581,772
-     - -280 ps (a BMU multiply)
+     - 585,416
+     - -219.7 ps (a BMU multiply)
    * - Recursion engines (eight)
-     - 25,952
-     - -130 ps (step-0 select to the metric register)
+     - 27,758
+     - -160.1 ps (start select of F to its metric register)
    * - LLR formers (two)
-     - 17,390
-     - -65 ps (ext times the low half of SO)
+     - 17,570
+     - +131.8 ps (minima to ext)
+
+The engines fail only in the whole design, where the synthesizer builds them to the period that the BMU multiplies reach. Synthesized alone they leave about 1 ns of the period unused: a plain forward engine reaches 583 ps and a chained one 688 ps by the layout estimate, and the LLR former 527 ps. *Synthesis* lists these runs.

@@ -1,7 +1,7 @@
 bhr_merge
 =========
 
-The merge turns the reversed LLR windows of the two lanes back into one stream in natural bit order. Each lane writes the B results of a window into one of its two window buffers, from bit 63 down to bit 0. The merge reads the buffers forward, two bits a beat, takes the windows in position order, and sends the beats through a skid buffer to ``m_axis``. Every transfer on ``m_axis`` also presents a candidate record for adaptation.
+The merge turns the reversed LLR windows of the two lanes back into one stream in natural bit order. Each lane writes the B results of a window into one of its three window buffers, from bit 63 down to bit 0. The merge reads the buffers forward, two bits a beat, takes the windows in position order, and sends the beats through a skid buffer to ``m_axis``. Every transfer on ``m_axis`` also presents a candidate record for adaptation.
 
 The unit is ``bhr_merge`` with one submodule, ``bhr_merge_fifo``, a small register FIFO used for the descriptor queues and the drain order queue. Every array is held in registers.
 
@@ -31,12 +31,12 @@ Interface
      - out
      - Candidate record, valid in every cycle with ``m_valid_o`` and ``m_ready_i`` high
 
-The lanes must keep three rules, which the unit asserts. A non-empty descriptor arrives at least one cycle before the first write of its window. A lane hands a non-empty descriptor only while one of its buffers is free, which the ingress guarantees by counting ``buf_release_o`` pulses from two credits per lane. The 64 writes of a window come on 64 consecutive cycles.
+The lanes must keep four rules, which the unit asserts. A lane hands at most one descriptor in any 64 cycles. A non-empty descriptor arrives at least one cycle before the first write of its window. A lane hands a non-empty descriptor only while one of its buffers is free, which the ingress guarantees by counting ``buf_release_o`` pulses from three credits per lane (``MERGE_BUFS``). The 64 writes of a window come on 64 consecutive cycles.
 
 Window buffers
 --------------
 
-Each lane has two buffers of 32 beats, and each beat holds the even and the odd bit of the pair as two ``bhr_llr_t`` records. A non-empty descriptor allocates the lane's next buffer in round-robin order and records the tag, training flag, first and last flags and the index of the window's last beat. The lane's writes fill the buffers in the same round-robin order. Bits at or beyond the window length are padding and are not stored. A buffer is complete in the cycle after bit 0 is written.
+Each lane has three buffers of 32 beats, and each beat holds the even and the odd bit of the pair as two ``bhr_llr_t`` records. Each lane keeps its buffers in an array pair of its own (2,880 bits each), because the synthesis flow refuses an array over 4,096 bits. A non-empty descriptor allocates the lane's next buffer in round-robin order and records the tag, training flag, first and last flags and the index of the window's last beat. The lane's writes fill the buffers in the same round-robin order. Bits at or beyond the window length are padding and are not stored. A buffer is complete in the cycle after bit 0 is written.
 
 A buffer is freed in the cycle its last beat is read into the output stage, and ``buf_release_o`` pulses in the next cycle. Because the reading of a window can stall for any time, the buffer is never released earlier, even though the lane's next write to it is at least 20 cycles away.
 
@@ -45,7 +45,7 @@ Drain order
 
 Each lane queues the empty flag of its descriptors in a FIFO of four entries. A sequencer takes one descriptor a cycle, alternately from lane 0 and lane 1 and starting with lane 0 after reset, which restores position order. It drops an empty descriptor and turns a non-empty one into an entry ``{lane, buffer}`` of the drain order queue. The queue has one entry per buffer, so it cannot fill: every entry, and every non-empty descriptor still waiting, holds a buffer of its own.
 
-The descriptor FIFO is sized by how far one lane can run ahead. While the sequencer waits for lane l to hand the descriptor of slot s, the other lane can start at most slots s+1, s+3 and s+5. Slot s+7 would need position s+6 complete, but positions s+3 to s+6 sit in ring entries that slots s and s+2 still hold, so neither position s+6 nor the last beat of a sector ending before it can be written. Three entries are needed and four are provided.
+The descriptor FIFO is sized by how far one lane can run ahead. While the sequencer waits for lane l to hand the descriptor of slot s, the other lane can start at most slots s+1, s+3 and s+5. Slot s+7 would need position s+6 complete, but positions s+3 to s+6 sit in ring entries that slots s and s+2 still hold, so neither position s+6 nor the last beat of a sector ending before it can be written. Three entries are needed and four are provided. The bound holds only because every slot hands exactly one descriptor and slots of a lane are at least 64 cycles apart. The FIFO has no flow control towards the lanes, so ``DescSpacing_A`` checks the spacing at the input and ``DescRoom_A`` checks that a push always finds room.
 
 Drain
 -----
@@ -92,7 +92,35 @@ Timing
    * - Bit 0 of a full window arrives, ``m_ready_i`` high
      - ``buf_release_o`` high in t+32
 
-With input and output at full rate, the slot that needs a lane's buffer again starts 128 cycles after the slot that filled it. If bit 0 reaches the merge D cycles after the slot start, the credit returns at D + 32, so the schedule loses no cycle when D + 32 + k is at most 128, where k is the ingress delay from ``buf_release_o`` to a slot start. With 20 cycles of record and branch metric latency and 63 further steps, the B engine and the LLR former together may add at most 13 - k cycles.
+Buffer credits
+--------------
+
+The buffers and the ingress's credits form a loop: a lane's slot with a B job takes a credit, its window is drained, and the drained buffer returns the credit. With input and output at full rate a lane starts a slot every 64 cycles, so the slot that reuses a buffer starts ``MERGE_BUFS`` x 64 = 192 cycles after the slot that filled it. The loop must close within that time, or the schedule loses cycles and the throughput limit of the specification is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Step, counted from the slot start T
+     - Cycles
+     - Cycle
+   * - Descriptor arrives (``WIN_LEAD``)
+     - 31
+     - T + 31
+   * - Bit 0 arrives, and beat 0 drains at once
+     - 64
+     - T + 95
+   * - Last beat issued, ``buf_release_o`` high (``WIN_BEATS``)
+     - 32
+     - T + 127
+   * - Earliest slot start on the returned credit (``CREDIT_LAT``)
+     - 2
+     - T + 129
+   * - Slot that reuses the buffer
+     -
+     - T + 192
+
+The loop has 63 cycles of margin at full rate. Every cycle added to the lane's path, ``BMU_LAT`` included, takes one cycle of it, and ``CreditSlack_A`` fails elaboration when the margin falls below ``CREDIT_MARGIN`` (32 cycles). In simulation ``CreditMargin_A`` measures the margin at every reuse of a buffer: the descriptor that allocates the buffer must arrive at least ``CREDIT_LAT`` + ``WIN_LEAD`` + 32 cycles after the buffer was freed. The check holds from reset until ``m_axis`` first stalls, because a stalled output delays the drain and so the credit, which the specification allows. ``CreditMargin_C`` records a reuse at full rate with exactly the margin of the table, which the ``throughput`` test reaches.
 
 Assertions
 ----------
@@ -103,6 +131,8 @@ Assertions
 
    * - Assertion
      - Checks
+   * - ``DescSpacing_A``
+     - A lane hands at most one descriptor in any 64 cycles (``DescSpacing``, shorter only in the proof harness)
    * - ``WinLength_A``
      - A non-empty window has an even length from 2 to 64
    * - ``BufferFreeOnStart_A``
@@ -113,6 +143,10 @@ Assertions
      - Bit indices run 63 down to 0 on consecutive cycles
    * - ``DescRoom_A``, ``Overflow_A``, ``Underflow_A``
      - Descriptor and order FIFOs never overflow or underflow
+   * - ``PointerRange_A``, ``HeadRange_A``
+     - Buffer pointers stay below ``MERGE_BUFS`` and FIFO pointers below the FIFO depth. A pointer of three buffers has a fourth code that no buffer owns.
+   * - ``CreditSlack_A``, ``CreditMargin_A``
+     - The buffer credit loop has at least ``CREDIT_MARGIN`` cycles of margin at full rate, at elaboration and at every reuse of a buffer until the output first stalls
    * - ``OrderHoldsBuffer_A``, ``OrderNotFull_A``
      - A drain order entry names an allocated buffer and always finds room
    * - ``DrainAllocated_A``, ``CompleteAllocated_A``
@@ -126,4 +160,4 @@ Assertions
    * - ``*Known_A``
      - Valid and control inputs are known, and payload is known while valid
 
-Synthesis at the ASAP7 slow corner gives about 28,000 cells, 7,900 of them registers, and the 1.667 ns period is met with a wide margin. The longest path runs from the order queue pointer through the 128-way beat multiplexer into the output register.
+Synthesized alone (``make synth TOP=bhr_merge SYNTH_UNITS= SYNTH_DIR=build/synth/merge``, ASAP7 RVT cells at the slow corner), the unit has 44,050 cells, 11,803 of them registers, and a worst setup slack of +594 ps in the timing report, on a path from an input port. The longest internal path runs from the beat counter through the 192-way beat multiplexer into the output register.
