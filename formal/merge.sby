@@ -6,7 +6,8 @@ window8_cover window8 cover
 [options]
 bmc: mode bmc
 full: depth 68
-window8: depth 18
+window8_bmc: depth 18
+window8_cover: depth 26
 cover: mode cover
 timeout 290
 
