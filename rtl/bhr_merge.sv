@@ -4,7 +4,10 @@
 
 module bhr_merge
   import bhr_pkg::*;
-(
+#(
+    // Cycles between two descriptors of a lane, shorter only in the proof harness
+    parameter int unsigned DescSpacing = WIN_BITS
+) (
     input logic clk_i,
     input logic rst_ni,  // verilator lint_off SYNCASYNCNET // disable iff of the assertions samples the reset
 
@@ -55,9 +58,9 @@ module bhr_merge
     return (buffer == BufferWidth'(MERGE_BUFS - 1)) ? '0 : buffer + 1'b1;
   endfunction
 
-  // Window buffers, even and odd bits of each beat
-  bhr_llr_t even_q[NumLanes][MERGE_BUFS][WIN_BEATS];
-  bhr_llr_t odd_q[NumLanes][MERGE_BUFS][WIN_BEATS];
+  // Window buffers, read at the head window's beat
+  bhr_llr_t even_out[NumLanes];
+  bhr_llr_t odd_out[NumLanes];
   meta_t meta_q[NumLanes][MERGE_BUFS];
 
   // Buffer state
@@ -123,17 +126,23 @@ module bhr_merge
     assign store_last[lane] = llr_valid_i[lane] && (llr_idx_i[lane] == '0);
   end
 
-  // Write buffer data
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
+  // Hold the even and odd bits of each beat, one array pair per lane
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_buffer
+    bhr_llr_t even_q[MERGE_BUFS][WIN_BEATS];
+    bhr_llr_t odd_q [MERGE_BUFS][WIN_BEATS];
+
+    always_ff @(posedge clk_i) begin
       if (store[lane]) begin
         if (llr_idx_i[lane][0]) begin
-          odd_q[lane][write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
+          odd_q[write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
         end else begin
-          even_q[lane][write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
+          even_q[write_ptr_q[lane]][llr_idx_i[lane][WIN_IDX_W-1:1]] <= llr_i[lane];
         end
       end
     end
+
+    assign even_out[lane] = even_q[head.buffer][beat_q];
+    assign odd_out[lane]  = odd_q[head.buffer][beat_q];
   end
 
   // Record window on allocation
@@ -215,8 +224,8 @@ module bhr_merge
     beat.training = head_meta.training;
     beat.first = head_meta.first && (beat_q == '0);
     beat.last = head_meta.last && (beat_q == head_meta.last_beat);
-    beat.bit1 = odd_q[head.lane][head.buffer][beat_q];
-    beat.bit0 = head_complete ? even_q[head.lane][head.buffer][beat_q] : llr_i[head.lane];
+    beat.bit1 = odd_out[head.lane];
+    beat.bit0 = head_complete ? even_out[head.lane] : llr_i[head.lane];
   end
 
   // Step beat and free buffers
@@ -335,12 +344,54 @@ module bhr_merge
   `BHR_ASSERT_INIT(TagWidth_A, TAG_W == M_TUSER_W)
   `BHR_ASSERT_INIT(BeatsPerWindow_A, WIN_BEATS == (1 << BeatWidth))
 
+  // Check the buffer credit loop has its margin at full rate
+  // A lane's slot that reuses a buffer starts MERGE_BUFS slots after the one that filled it. The
+  // buffer comes free WIN_BEATS cycles after bit 0, and the ingress can start a slot CREDIT_LAT
+  // cycles after that.
+  localparam int CreditSlack = int'(MERGE_BUFS * SLOT_CYCLES) -
+      int'(WIN_LEAD + WIN_BITS + WIN_BEATS + CREDIT_LAT);
+
+  `BHR_ASSERT_INIT(CreditSlack_A, CreditSlack >= int'(CREDIT_MARGIN))
+
 `ifndef SYNTHESIS
   // Check lane inputs
   // Packed copies of the lane ports, because not every simulator takes $past of an unpacked
   // array element.
   logic [NumLanes-1:0] check_valid;
   logic [NumLanes-1:0][WIN_IDX_W-1:0] check_idx;
+
+  // Descriptor spacing, and the cycle each buffer was last freed
+  // A lane hands one descriptor a slot, which is what keeps its descriptor FIFO from overflowing.
+  int unsigned desc_since_q[NumLanes];
+  longint cycle_q;
+  longint freed_q[NumLanes][MERGE_BUFS];
+  logic full_rate_q;
+  logic credit_reuse[NumLanes];
+  longint credit_slack[NumLanes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_since_q <= '{default: DescSpacing};
+      cycle_q <= 0;
+      freed_q <= '{default: '{default: -1}};
+      full_rate_q <= 1'b1;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (win_valid_i[lane]) begin
+          desc_since_q[lane] <= 1;
+        end else if (desc_since_q[lane] < DescSpacing) begin
+          desc_since_q[lane] <= desc_since_q[lane] + 1;
+        end
+      end
+      if (issue_last) begin
+        freed_q[head.lane][head.buffer] <= cycle_q + 1;
+      end
+      if (m_valid_o && !m_ready_i) begin
+        full_rate_q <= 1'b0;
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane_check
     assign check_valid[lane] = llr_valid_i[lane];
@@ -369,7 +420,27 @@ module bhr_merge
                     check_idx[lane]
                 ) == check_idx[lane] + 1'b1)
     `BHR_ASSERT(DescRoom_A, win_valid_i[lane] |-> !desc_full[lane] || desc_pop[lane])
+    `BHR_ASSERT(DescSpacing_A, win_valid_i[lane] |-> desc_since_q[lane] >= DescSpacing)
+
+    // Check a reused buffer was free long enough, until the output first stalls
+    assign credit_reuse[lane] = win_full[lane] && freed_q[lane][alloc_ptr_q[lane]] >= 0;
+    assign credit_slack[lane] = cycle_q - freed_q[lane][alloc_ptr_q[lane]] -
+        longint'(CREDIT_LAT) - longint'(WIN_LEAD);
+
+    `BHR_ASSERT(CreditMargin_A,
+                full_rate_q && credit_reuse[lane] |-> credit_slack[lane] >= longint'(CREDIT_MARGIN))
+    `BHR_COVER(CreditMargin_C,
+               full_rate_q && credit_reuse[lane] && credit_slack[lane] == longint'(CreditSlack))
   end
+
+  // Check buffer pointers stay below MERGE_BUFS, since a pointer of three buffers has a fourth code
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_pointer_check
+    `BHR_ASSERT(PointerRange_A,
+                alloc_ptr_q[lane] < BufferWidth'(MERGE_BUFS) &&
+                    write_ptr_q[lane] < BufferWidth'(MERGE_BUFS) &&
+                    order_ptr_q[lane] < BufferWidth'(MERGE_BUFS))
+  end
+  `BHR_ASSERT(HeadRange_A, order_valid |-> head.buffer < BufferWidth'(MERGE_BUFS))
 
   // Check order and drain
   `BHR_ASSERT(OrderHoldsBuffer_A, order_push |-> alloc_q[order_in.lane][order_in.buffer])
