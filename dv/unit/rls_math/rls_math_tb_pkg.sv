@@ -47,6 +47,7 @@ package rls_math_tb_pkg;
     CORNER_TIE_REGRESSOR,
     CORNER_TIE_ERROR,
     CORNER_TIE_P,
+    CORNER_BELOW_TIE_P,
     CORNER_TAP_AT_LIMIT,
     CORNER_P_AT_LIMIT,
     CORNER_P12_AT_RANGE,
@@ -138,6 +139,7 @@ package rls_math_tb_pkg;
       longint s;
       longint k = in.k;
       longint half = 64'sd1 << (k - 1);
+      bit round_p[2] = '{0, 0};
 
       entry.in = in;
       entry.cause = '{default: 0};
@@ -204,7 +206,18 @@ package rls_math_tb_pkg;
         end
 
         // P
-        entry.corner[CORNER_TIE_P] = tie24(g[1] * pi1) || tie24(g[1] * pi2) || tie24(g[2] * pi2);
+        for (int j = 0; j < 2; j++) begin
+          longint offset = (64'sd1 << 23) - j;
+          if (rounds_at(
+                  g[1] * pi1, offset
+              ) || rounds_at(
+                  g[1] * pi2, offset
+              ) || rounds_at(
+                  g[2] * pi2, offset
+              )) begin
+            round_p[j] = 1;
+          end
+        end
         p1[0] = a - ((g[1] * pi1 + (64'sd1 << 23)) >>> 24);
         p1[1] = b - ((g[1] * pi2 + (64'sd1 << 23)) >>> 24);
         p1[2] = c - ((g[2] * pi2 + (64'sd1 << 23)) >>> 24);
@@ -279,6 +292,8 @@ package rls_math_tb_pkg;
       entry.corner[CORNER_P12_RANGE_ALONE] = alone(entry, CAUSE_P12_RANGE);
       entry.corner[CORNER_VAR_FLOOR_ALONE] = alone(entry, CAUSE_VAR_FLOOR);
       entry.corner[CORNER_VAR_CEIL_ALONE] = alone(entry, CAUSE_VAR_CEIL);
+      entry.corner[CORNER_TIE_P] = round_p[0] && !entry.diverge;
+      entry.corner[CORNER_BELOW_TIE_P] = round_p[1] && !entry.diverge;
       entry.corner[CORNER_MSB_LOW] = entry.msb == RLS_S_FRAC - 1;
       entry.corner[CORNER_MSB_HIGH] = entry.msb >= 39;
       for (int j = 0; j < 3; j++) begin
@@ -292,9 +307,9 @@ package rls_math_tb_pkg;
       return entry;
     endfunction
 
-    // A product whose rounding to 2^-24 meets a tie
-    static function bit tie24(longint product);
-      return (product & ((64'sd1 << 24) - 1)) == (64'sd1 << 23);
+    // A product whose rounding to 2^-24 meets a tie, or falls one short of it
+    static function bit rounds_at(longint product, longint offset);
+      return (product & ((64'sd1 << 24) - 1)) == offset;
     endfunction
 
     // The cause holds and no other does
@@ -728,6 +743,51 @@ package rls_math_tb_pkg;
       return in;
     endfunction
 
+    // P products that land on or one below a rounding tie in A1 or C1, with the update kept
+    // A zero regressor on one side gives s = 0 and P x = B. With K = 9, R = 128 and h = 8, so
+    // g = (B + 1) >>> 1, and B = 2^12 v with v odd puts g B on the tie. With K = 7, R = 129 and
+    // h = 6, and for B = 64 t + u the product (129 t + c) (64 t + u), c = (129 u + 32) >>> 6, has
+    // an odd linear term for odd u, so t follows bit by bit from the wanted low 24 bits.
+    function rls_input_t p_rounding(bit second, bit tie);
+      rls_input_t in = realistic();
+      longint target = (64'sd1 << 23) - 1;
+      longint mask = (64'sd1 << 24) - 1;
+      longint b = 0;
+      longint product = 0;
+      if (tie) begin
+        b = 4096 * (2 * longint'(rng.range(0, 4095)) + 1);
+        product = ((b + 1) >>> 1) * b;
+        target = 64'sd1 << 23;
+        in.k = 9;
+      end else begin
+        for (int attempt = 0; attempt < 64; attempt++) begin
+          longint u = 2 * rng.range(0, 31) + 1;
+          longint c = (129 * u + 32) >>> 6;
+          longint t = 0;
+          for (int bit_index = 0; bit_index < 24; bit_index++) begin
+            longint low = (64'sd1 << (bit_index + 1)) - 1;
+            if ((((129 * t + c) * (64 * t + u)) & low) != (target & low)) t += 64'sd1 << bit_index;
+          end
+          b = 64 * t + u;
+          product = (129 * t + c) * b;
+          if (b < (64'sd1 << 27)) break;
+        end
+        in.k = 7;
+      end
+      if ((product & mask) != target || b >= (64'sd1 << 27)) begin
+        $fatal(1, "no P rounding case found for target %0d", target);
+      end
+      in.state.t1 = '0;
+      in.state.t2 = '0;
+      in.state.m0 = RLS_MEAN_W'(longint'(in.y[0]) * 16384);
+      place_regressor(in, second ? 1 : 2, 4096);
+      place_regressor(in, second ? 2 : 1, 0);
+      in.state.p12 = RLS_P_W'(b);
+      in.state.p11 = RLS_P_W'(second ? 0 : (product >>> 24) + (64'sd1 << 25));
+      in.state.p22 = RLS_P_W'(second ? (product >>> 24) + (64'sd1 << 25) : 0);
+      return in;
+    endfunction
+
     // Results on the divergence thresholds, from a zero regressor so that P x and the gain are zero
     function rls_input_t boundary();
       rls_input_t in = zero_regressor();
@@ -820,6 +880,7 @@ package rls_math_tb_pkg;
       repeat (400) send(rails());
       $display("corner: rounding ties");
       repeat (300) send(ties());
+      repeat (40) send(p_rounding(rng.range(0, 1), rng.range(0, 1)));
       $display("corner: results on the divergence thresholds");
       repeat (600) send(boundary());
       $display("corner: every field at random");
