@@ -67,8 +67,6 @@ module bhr_rls_math
   localparam logic signed [NoiseW-1:0] XRound = NoiseW'(2 ** (XShift - 1));
   localparam logic [ErrTreeW-1:0] ErrRound = ErrTreeW'(2 ** (PredShift - 1) - 1);
   localparam logic [TapTreeW-1:0] TapRound = TapTreeW'(2 ** (TapShift - 1));
-  localparam logic [RLS_MEAN_W-1:0] MeanMax = {1'b0, {(RLS_MEAN_W - 1) {1'b1}}};
-  localparam logic [RLS_MEAN_W-1:0] MeanMin = {1'b1, {(RLS_MEAN_W - 1) {1'b0}}};
   localparam longint TapTop = 64'sd1 << RLS_TAP_FRAC;
   localparam longint VarTop = 64'sd1 << VAR_W;
 
@@ -354,11 +352,12 @@ module bhr_rls_math
   end
 
   // Update the means: M' = sat24((M 2^K + N + 2^(K-1)) >>> K)
+  // M' lies between M and y 2^14, which both fit 24 bits, so the saturation never acts and is
+  // left out. MeanFits_A checks this.
   for (genvar index = 0; index < 3; index++) begin : g_mean
     logic signed [RLS_MEAN_W-1:0] source_mean;
     logic [2:0][MeanTreeW-1:0] rows;
     logic signed [MeanRawW-1:0] shifted;
-    logic signed [RLS_MEAN_W-1:0] mean;
 
     assign source_mean = index == 0 ? ride_noise.m0 : index == 1 ? ride_noise.m1 : ride_noise.m2;
     assign rows[0] = MeanTreeW'(source_mean) << ride_noise.k;
@@ -385,19 +384,12 @@ module bhr_rls_math
         .sum_o(mean_total[index])
     );
 
-    // Shift and saturate
-    always_comb begin
-      shifted = $signed(mean_total[index]) >>> (k_mean - FORGET_K_W'(FORGET_K_MIN));
-      if (&shifted[MeanRawW-1:RLS_MEAN_W-1] || !(|shifted[MeanRawW-1:RLS_MEAN_W-1])) begin
-        mean = shifted[RLS_MEAN_W-1:0];
-      end else if (shifted[MeanRawW-1]) begin
-        mean = MeanMin;
-      end else begin
-        mean = MeanMax;
-      end
-    end
+    assign shifted = $signed(mean_total[index]) >>> (k_mean - FORGET_K_W'(FORGET_K_MIN));
+    assign mean_d[index] = shifted[RLS_MEAN_W-1:0];
 
-    assign mean_d[index] = mean;
+    `BHR_ASSERT(MeanFits_A,
+                valid_q[MeanSumStage-1] |->
+                &shifted[MeanRawW-1:RLS_MEAN_W-1] || !(|shifted[MeanRawW-1:RLS_MEAN_W-1]))
   end
 
   always_ff @(posedge clk_i) begin

@@ -22,15 +22,15 @@ module bhr_rls_recip
     output logic [     SHIFT_W-1:0] shift_o
 );
 
-  // The denominator d is only needed from bit DenLow up: its msb is at least RLS_S_FRAC - 1,
-  // and the index takes the seven bits below the msb.
+  // Keep d from bit DenLow up. Its msb is at least RLS_S_FRAC - 1, and the index takes the seven
+  // bits below the msb.
   localparam int unsigned MsbMin = RLS_S_FRAC - 1;
   localparam int unsigned MsbMax = S_W + S_DROP - 1 - FORGET_K_MIN;
   localparam int unsigned DenLow = MsbMin - CONV_IDX_W;
   localparam int unsigned DenW = MsbMax - DenLow + 1;
 
-  // The sum is formed from bit SumLow, where the constant 2^28 - 2^(28-K) has its lowest bit
-  // at K = FORGET_K_MAX, so no carry comes from below.
+  // Start the sum at bit SumLow, the lowest bit of 2^28 - 2^(28-K) at K = FORGET_K_MAX. No carry
+  // comes from below it.
   localparam int unsigned SumLow = RLS_S_FRAC - FORGET_K_MAX;
   localparam int unsigned SumW = MsbMax - SumLow + 1;
   localparam int unsigned SumDrop = DenLow - SumLow;

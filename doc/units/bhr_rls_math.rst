@@ -109,7 +109,7 @@ Stage n is the register that holds an update n cycles after ``valid_i``. The inp
      - x_j = (N_j + 2^9) >>> 10, and -x1, -x2 from (~N_j + 2^9) >>> 10
      - 5 x 15
    * - 3 to 5
-     - M_j' = sat24((M_j 2^K + N_j + 2^(K-1)) >>> K): one 3:2 level and the first add segment, second segment, then shift and saturate
+     - M_j' = (M_j 2^K + N_j + 2^(K-1)) >>> K: one 3:2 level and the first add segment, second segment, then shift
      - 3 x 24
    * - 4 to 6
      - e = (x0 2^22 + T1 (-x1) + T2 (-x2) + 2^21 - 1) >>> 22: tree, two add segments
@@ -171,6 +171,8 @@ The update diverges when any of these holds, and ``diverge_o`` is then high:
 
 A kept update writes T1', T2', M0', M1', M2', V', A', B' and C', each of which then fits its field. A divergence writes the source fields with P11 = P22 = ``delta`` and P12 = 0. When s < 0 the later stages compute on values that the specification leaves undefined, and their results are discarded.
 
+The means are not saturated. M_j' lies between M_j and y_j 2^14, both of which fit 24 bits, so sat24 never acts. ``MeanFits_A`` checks this.
+
 Note that a saturated gain always diverges. A gain of magnitude 2^31 needs \|pi\| of at least 2^28, because R is at most 255 and h at least 5, and then g pi / 2^24 is at least 2^35. Since g has the sign of pi, A1 or C1 is then negative. The saturation value of the gain therefore decides nothing at the ports.
 
 Reset
@@ -197,6 +199,8 @@ Assertions
      - When s >= 0, the msb of d is 27 to 40 and h is 5 to 24
    * - ``TapFits_A``, ``VarFits_A``, ``Fits_A`` (``bhr_rls_pupdate``)
      - A kept T', V', A', B' or C' fits its field, checked against plain comparisons of the full-width value
+   * - ``MeanFits_A``
+     - Every M_j' fits 24 bits before it is truncated
    * - ``DivergeWrite_A``
      - A divergence write has P12 = 0 and P11 = P22
    * - Elaboration checks
