@@ -11,6 +11,8 @@ module bhr_rls_csa #(
     output logic [WIDTH-1:0]            carry_o
 );
 
+  // Constant functions run at elaboration only
+  // verilator coverage_off
   // Rows left after one level of 3:2 compressors
   function automatic int unsigned reduce(int unsigned rows);
     return 2 * (rows / 3) + rows % 3;
@@ -45,6 +47,7 @@ module bhr_rls_csa #(
     end
     return levels;
   endfunction
+  // verilator coverage_on
 
   localparam int unsigned Levels = level_count();
   localparam int unsigned Nodes = base_at(Levels) + 2;

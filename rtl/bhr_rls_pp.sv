@@ -18,6 +18,8 @@ module bhr_rls_pp #(
   // A signed row is stored with its sign bit inverted, which adds 2^(A_W-1) to it. The row of a
   // negative multiplier bit holds the complement of the multiplicand, which is one less than its
   // negation.
+  // Constant functions run at elaboration only
+  // verilator coverage_off
   function automatic logic [WIDTH-1:0] offset();
     logic [WIDTH-1:0] total;
     total = '0;
@@ -34,6 +36,7 @@ module bhr_rls_pp #(
     end
     return total;
   endfunction
+  // verilator coverage_on
 
   localparam logic [WIDTH-1:0] Offset = offset();
 
