@@ -231,7 +231,7 @@ A corners run fails when any of its corners was never reached, and every run fai
 Timing and size
 ---------------
 
-The figures below are from ``make synth TOP=bhr_rls_math SYNTH_UNITS= SYNTH_DIR=build/synth/rls_math``, at 600 MHz with the ASAP7 RVT cells at the slow corner, before layout.
+The figures below are from ``make synth TOP=bhr_rls_math SYNTH_UNITS= SYNTH_DIR=build/synth/rls_math``, at 600 MHz with the ASAP7 RVT cells at the slow corner, before layout. Synthesis places its logic differently whenever a source changes, so the slacks move by a few tens of picoseconds between runs.
 
 .. list-table::
    :header-rows: 1
@@ -239,10 +239,10 @@ The figures below are from ``make synth TOP=bhr_rls_math SYNTH_UNITS= SYNTH_DIR=
    * - Figure
      - Value
    * - Cells
-     - 72,850, of which 15,358 are register bits
+     - 72,767, of which 15,358 are register bits
    * - Worst setup slack in the timing report
-     - 615 ps, in the tree of s (stage 8)
-   * - Worst slack of the 32 x 32 P trees
-     - 670 ps
+     - 655 ps, in the P x trees (stage 4) and the 32 x 32 P trees (stage 18)
+   * - Worst slack of a split carry-propagate add
+     - 745 ps, in the first segment of the second P step (stage 22)
    * - Period by the synthesis estimate of the layout
-     - 902 ps
+     - 879 ps
