@@ -63,12 +63,12 @@ SIM_DIR := $(BUILD)/sim/$(SIM)$(if $(COVERAGE),-coverage)
 TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: help lint lint-verilator lint-slang lint-format format elab test coverage formal \
-  mutants study accuracy synth pnr versions clean FORCE
+.PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test coverage formal \
+  mutants study accuracy adaptation synth pnr versions clean FORCE
 
 help:
 	@echo "Targets:"
-	@echo "  lint        Verilator -Wall, slang and the Verible format check"
+	@echo "  lint        Verilator -Wall, slang, the Verible format check and the register header"
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
@@ -77,6 +77,7 @@ help:
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
+	@echo "  adaptation  adaptation figures of the RTL (ADAPTATION_ARGS)"
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
 	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
@@ -84,7 +85,7 @@ help:
 	@echo "Simulators (SIM): $(SIMULATORS)"
 
 # Lint
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-header
 
 lint-verilator: $(RTL_LIST)
 	@echo "Verilator lint of $(TOP)"
@@ -99,6 +100,10 @@ lint-format:
 	@status=0; for file in $(SV_FILES); do \
 	  $(format_check_cmd) $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
 	done; exit $$status
+
+lint-header:
+	@echo "Register header against the specification"
+	$(PYTHON) sw/gen_regs.py --check
 
 format:
 	$(format_fix_cmd) $(SV_FILES)
@@ -213,6 +218,20 @@ accuracy: $(RTL_LIST)
 	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ACCURACY_ARGS) -- \
 	  $(call sim_run_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f,@PLUSARGS@)
 
+# Adaptation figures of the RTL
+ADAPT_DIR := $(BUILD)/adaptation
+ADAPT_SIM_DIR := $(BUILD)/adapt_sim
+ADAPTATION_ARGS ?=
+adaptation: $(RTL_LIST)
+	@mkdir -p $(ADAPT_SIM_DIR)
+	@echo "make adaptation: building tb_adapt ($(SIM))"
+	@$(call sim_build_$(SIM),tb_adapt,$(ADAPT_SIM_DIR),dv/adapt/tb_adapt.f) \
+	  > $(ADAPT_SIM_DIR)/build.log 2>&1 || { tail -n 20 $(ADAPT_SIM_DIR)/build.log; \
+	  echo "make adaptation: FAILED, tb_adapt did not build"; exit 1; }
+	@$(PYTHON) dv/adapt/run_adaptation.py --out $(ADAPT_DIR) --log $(ADAPT_SIM_DIR)/sim.log \
+	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ADAPTATION_ARGS) -- \
+	  $(call sim_run_$(SIM),tb_adapt,$(ADAPT_SIM_DIR),dv/adapt/tb_adapt.f,@PLUSARGS@)
+
 # Formal proofs
 # Every task of every .sby file in formal/ must pass within the time limit of its file. The proof
 # harnesses then run in the simulator with random stimulus, where the same properties are
@@ -223,7 +242,9 @@ FORMAL_JOBS ?= 2
 FORMAL_SBY = $(sort $(wildcard formal/*.sby))
 FORMAL_SIM_DIR := $(FORMAL_DIR)/sim/$(SIM)
 FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \
-  formal_merge:tb_merge_check:+cycles=200000
+  formal_merge:tb_merge_check:+cycles=200000 \
+  formal_rls_issue:tb_rls_issue_check:+cycles=200000 \
+  formal_coef:tb_coef_check:+cycles=200000
 FORMAL_TEST_NAMES := $(foreach test,$(FORMAL_TESTS),$(call test_name,$(test)))
 
 formal: formal-proofs formal-sim

@@ -257,7 +257,7 @@ Constants
      - 15
      - State metric width
 
-The fixed-point study in *Fixed-point study* sets these.
+The fixed-point study in *Fixed-point study* sets these. The state metrics are 15 bits wide, where 12-bit metrics were first intended, because no 12-bit point of the study meets the hard-decision limit of 1 in 10^4 (the best reaches 2.7 x 10^-4, see *Fixed-point study*, section *Sweep*).
 
 Coefficient bank
 ----------------
@@ -350,7 +350,7 @@ An initialization pass runs after every reset and on ``CMD.INIT``. It loads both
 * M0 = (g0 a[k] + g1 a[k-1] + g2 a[k-2]) * 2^14 for the bits p[0], p[1], p[2], and likewise M1 from p[1], p[2], p[3] and M2 from p[2], p[3], p[4], with g from ``PR_TARGET``;
 * T1 = T2 = 0, VAR = ``INIT_VAR``, P11 = P22 = ``INIT_DELTA``, P12 = 0.
 
-The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle, so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
+The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle (c+1 for a pass commanded in cycle c, before the drain), so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
 
 The pass after reset holds ``STATUS.INIT_BUSY`` for 66 cycles. A pass commanded by ``CMD.INIT`` in cycle c first drains the adaptation pipeline: ``STATUS.INIT_BUSY`` is high in cycles c+1 to c + ``INIT_DRAIN`` + 66 (c+1 to c+106), no update issues in these cycles, and every update issued before c+1 reaches the bank before the pass writes it. The pass acts on the entry state in its last cycle. The entries that are dirty and owned by a sector at the start of that cycle are counted in ``DISCARD_COUNT``, and from the next cycle every entry holds the initial values, is clean, has select 0 and is owned by firmware. Statuses accepted before the command are still applied during the pass, against the entry state as it was, and the last cycle of the pass then overrides the state they changed. ``CMD.INIT`` written while a pass runs restarts it, drain included, from the cycle after the write.
 
@@ -505,7 +505,7 @@ The block counts events in saturating 32-bit counters (see `Registers`_). An eve
 Sector quality
 ~~~~~~~~~~~~~~
 
-For every sector the block sums the APP magnitudes of its bits (S), counts its bits (N) and counts the bits whose APP magnitude is below ``QUALITY_CTRL.LOW_THRESH`` (L). The threshold is captured in the cycle of the sector's first output transfer. N, S and L stop counting after the first 2^20 - 1 bits of a sector. ``QUALITY`` holds MEAN = floor(16 S / N), the mean APP magnitude with four fraction bits, and the sector's tag, ``QUALITY_LOW`` holds L and ``QUALITY_BITS`` holds N. The three registers change together and show the last sector whose last output transfer was in cycle r - ``QUALITY_LAT`` (r - 32) or earlier, for a read that completes in cycle r. ``QUALITY.VALID`` is 0 until the first sector after reset has been captured.
+For every sector the block sums the APP magnitudes of its bits (S), counts its bits (N) and counts the bits whose APP magnitude is below ``QUALITY_CTRL.LOW_THRESH`` (L). The threshold is captured in the cycle of the sector's first output transfer. N, S and L stop counting after the first 2^20 - 1 bits of a sector. ``QUALITY`` holds MEAN = floor(16 S / N), the mean APP magnitude with four fraction bits, and the sector's tag, ``QUALITY_LOW`` holds L and ``QUALITY_BITS`` holds N. The three registers change together and show the last sector whose last output transfer was in cycle r - ``QUALITY_LAT`` (r - 32) or earlier, for a read that completes in cycle r. ``QUALITY.VALID`` is 0 until the first sector after reset has been captured. ``CMD.CLEAR_STATS`` leaves the three registers unchanged.
 
 Registers
 ---------
@@ -540,12 +540,12 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``PR_TARGET``
      - RW
      - 0x0010_2010
-     - [7:0] ``G0``, [15:8] ``G1``, [23:16] ``G2``, signed, in sample units (used by initialization)
+     - [7:0] ``G0``, [15:8] ``G1``, [23:16] ``G2``, signed, in sample units (read by initialization)
    * - 0x010
      - ``INIT_VAR``
      - RW
      - 0x00_8378
-     - [23:0] variance loaded by initialization, eight fraction bits
+     - [23:0] variance loaded by initialization, eight fraction bits (read by initialization)
    * - 0x014
      - ``INIT_DELTA``
      - RW
@@ -560,7 +560,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``STATUS``
      - RO
      - 
-     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
+     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, read in cycle r: the statuses accepted before r and not applied before r; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
    * - 0x020
      - ``ERROR``
      - W1C
@@ -680,7 +680,9 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``ENTRY_STATE[p]``
      - RO
      - 
-     - [0] dirty, [1] select, [2] owner is firmware, [6:3] owner tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
+     - [0] ``DIRTY``, [1] ``SELECT``, [2] ``OWNER_FW``, the owner is firmware, [6:3] ``OWNER_TAG``, the owner's tag (0 when firmware owns the entry). The owner keeps its value when dirty clears
+
+A register marked as captured per sector takes effect from the next sector on. ``CTRL`` and ``LLR_SCALE`` are captured at the sector's first input beat (see `Requests that meet`_), and ``ADAPT_CTRL``, ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL``, ``INIT_DELTA`` and ``QUALITY_CTRL`` at its first output transfer (see `Controls`_ and `Sector quality`_). A register marked as read by initialization takes effect at the next initialization pass, which reads it in its first cycle. ``STATUS`` and ``ENTRY_STATE`` show the state in the cycle the read completes. Offsets 0x06C to 0x0FC and 0x200 to 0xFFC, and every offset from 0x2080, are unmapped.
 
 Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. Every counter saturates at 2^32 - 1 and is cleared by ``CMD.CLEAR_STATS``. `Statistics`_ gives the exact cycle from which a read sees an event. A sticky bit set in the same cycle as its clear stays set. An event is visible in ``ERROR`` no later than four cycles after it happens. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
 
@@ -706,21 +708,21 @@ Requests that meet
      - The check sees the bank before the status or command. No update issues in a cycle in which a status is applied
    * - Two candidates of one pattern within 32 cycles
      - The later one is skipped and counted in ``SKIP_COUNT``
-   * - A write-back and a status for its tag in one cycle
-     - Only possible for a sector that started after the status was accepted. The status sees the entry as it was before the write-back
+   * - A write-back and a status in one cycle
+     - Cannot happen, because a status is applied only in a cycle with no update in flight
    * - ``CMD.INIT`` with updates in flight
      - The updates land, the pass then overwrites them, and the sector-owned entries it finds dirty are counted in ``DISCARD_COUNT``
    * - ``CMD.CLEAR_STATS`` in the cycle of an event
      - See `Statistics`_. No event is lost or counted twice
    * - ``CMD.INIT`` during a sector
-     - Input waits during the pass. The sector in progress keeps its snapshot
+     - Input and statuses wait during the pass, while output carries on. The sector in progress keeps its snapshot, and its candidates checked during the pass are skipped
    * - Tag or training change inside a sector
      - The first beat's values hold, see `Sample input`_
 
 Reset
 -----
 
-There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
+There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, makes every entry clean, with select 0 and owned by firmware, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
 
 Throughput and latency
 ----------------------

@@ -23,11 +23,19 @@ rtl/bhr_rls_recip.sv
 rtl/bhr_rls_gain.sv
 rtl/bhr_rls_pupdate.sv
 rtl/bhr_rls_math.sv
+rtl/bhr_rls_cand.sv
+rtl/bhr_rls_issue.sv
+rtl/bhr_rls.sv
 rtl/bhr_coef_conv.sv
 rtl/bhr_coef_init.sv
 rtl/bhr_coef_access.sv
+rtl/bhr_coef_live.sv
 rtl/bhr_coef_status.sv
 rtl/bhr_coef.sv
+rtl/bhr_csr_adder.sv
 rtl/bhr_csr_counter.sv
+rtl/bhr_csr_stats.sv
+rtl/bhr_csr_divider.sv
+rtl/bhr_csr_quality.sv
 rtl/bhr_csr.sv
 rtl/bhr_ddnp.sv

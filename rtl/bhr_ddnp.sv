@@ -37,51 +37,69 @@ module bhr_ddnp
     output logic                    pslverr_o
 );
 
-  logic                           rst_n;
+  logic                            rst_n;
 
   // Ingress to lanes
-  logic                           slot_start     [2];
-  bhr_slot_t                      slot           [2];
-  bhr_rec_t      [   NSTREAM-1:0] rec            [2];
+  logic                            slot_start       [2];
+  bhr_slot_t                       slot             [2];
+  bhr_rec_t       [   NSTREAM-1:0] rec              [2];
 
   // Lanes to merge
-  logic                           win_valid      [2];
-  bhr_win_t                       win            [2];
-  logic                           llr_valid      [2];
-  logic          [ WIN_IDX_W-1:0] llr_idx        [2];
-  bhr_llr_t                       llr            [2];
-  logic          [           1:0] buf_release;
+  logic                            win_valid        [2];
+  bhr_win_t                        win              [2];
+  logic                            llr_valid        [2];
+  logic           [ WIN_IDX_W-1:0] llr_idx          [2];
+  bhr_llr_t                        llr              [2];
+  logic           [           1:0] buf_release;
 
-  // Candidate records for adaptation
-  // verilator lint_off UNUSEDSIGNAL
-  // Adaptation, which consumes them, is not built yet.
-  logic                           cand_valid;
-  bhr_cand_t                      cand;
-  // verilator lint_on UNUSEDSIGNAL
+  // Candidate records, adaptation and sector ends
+  logic                            cand_valid;
+  bhr_cand_t                       cand;
+  bhr_rls_cfg_t                    rls_cfg;
+  bhr_rls_ev_t                     rls_ev;
+  logic                            update_hold;
+  logic                            source_read;
+  logic           [       PAT_W:0] source_addr;
+  bhr_rls_state_t                  source_state;
+  logic                            wb_valid;
+  logic           [     PAT_W-1:0] wb_pattern;
+  logic           [     TAG_W-1:0] wb_tag;
+  bhr_rls_state_t                  wb_state;
+  logic                            inflight;
+  logic                            sector_end;
+  logic           [     TAG_W-1:0] sector_end_tag;
 
   // Snapshots
-  logic                           snap_load;
-  logic                           snap_parity;
-  bhr_snap_t                      snap           [2];
+  logic                            snap_load;
+  logic                            snap_parity;
+  bhr_snap_t                       snap             [2];
 
   // Registers to the datapath and bank
-  logic                           clip_erase;
-  bhr_dpctl_t                     dpctl;
-  bhr_bank_cfg_t                  bank_cfg;
-  bhr_bank_cmd_t                  bank_cmd;
-  logic                           bank_req_valid;
-  bhr_bank_req_t                  bank_req;
-  logic                           bank_req_done;
-  logic                           bank_req_err;
-  logic          [APB_DATA_W-1:0] bank_rdata;
-  logic          [      NPAT-1:0] entry_dirty;
-  logic          [      NPAT-1:0] entry_select;
-  bhr_owner_t    [      NPAT-1:0] entry_owner;
-  logic                           init_busy;
-  logic          [           2:0] status_level;
-  bhr_in_ev_t                     in_ev;
-  bhr_coef_ev_t                   coef_ev;
-  bhr_status_t                    status;
+  logic                            clip_erase;
+  bhr_dpctl_t                      dpctl;
+  bhr_bank_cfg_t                   bank_cfg;
+  bhr_bank_cmd_t                   bank_cmd;
+  logic                            bank_req_valid;
+  bhr_bank_req_t                   bank_req;
+  logic                            bank_req_done;
+  logic                            bank_req_err;
+  logic           [APB_DATA_W-1:0] bank_rdata;
+  logic           [      NPAT-1:0] entry_dirty;
+  logic           [      NPAT-1:0] entry_select;
+  bhr_owner_t     [      NPAT-1:0] entry_owner;
+  logic                            init_busy;
+  logic                            init_done;
+  logic                            bank_busy;
+  logic                            bank_pending;
+  // verilator lint_off UNUSEDSIGNAL // the bank takes only the tag of a first beat
+  bhr_in_user_t                    in_user;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            sector_start;
+  logic           [     TAG_W-1:0] sector_start_tag;
+  logic           [           2:0] status_level;
+  bhr_in_ev_t                      in_ev;
+  bhr_coef_ev_t                    coef_ev;
+  bhr_status_t                     status;
 
   // Reset release
   bhr_rst_sync u_rst_sync (
@@ -108,7 +126,9 @@ module bhr_ddnp
       .dpctl_o         (dpctl),
       .bank_cfg_o      (bank_cfg),
       .bank_cmd_o      (bank_cmd),
+      .rls_cfg_o       (rls_cfg),
       .bank_req_valid_o(bank_req_valid),
+      .bank_pending_o  (bank_pending),
       .bank_req_o      (bank_req),
       .bank_req_done_i (bank_req_done),
       .bank_req_err_i  (bank_req_err),
@@ -117,14 +137,22 @@ module bhr_ddnp
       .entry_select_i  (entry_select),
       .entry_owner_i   (entry_owner),
       .init_busy_i     (init_busy),
+      .init_done_i     (init_done),
+      .busy_i          (bank_busy),
       .status_level_i  (status_level),
       .in_ev_i         (in_ev),
-      .coef_ev_i       (coef_ev)
+      .coef_ev_i       (coef_ev),
+      .rls_ev_i        (rls_ev),
+      .cand_valid_i    (cand_valid),
+      .cand_i          (cand)
   );
 
   // Coefficient bank
-  assign status.tag  = status_tag_i;
+  assign status.tag = status_tag_i;
   assign status.pass = status_pass_i;
+  assign sector_start = snap_load;
+  assign in_user = s_axis_tuser_i;
+  assign sector_start_tag = in_user.tag;
 
   bhr_coef u_coef (
       .clk_i         (clk_i),
@@ -136,6 +164,7 @@ module bhr_ddnp
       .req_done_o    (bank_req_done),
       .req_err_o     (bank_req_err),
       .rdata_o       (bank_rdata),
+      .bank_pending_i(bank_pending),
       .entry_dirty_o (entry_dirty),
       .entry_select_o(entry_select),
       .entry_owner_o (entry_owner),
@@ -147,7 +176,22 @@ module bhr_ddnp
       .status_ready_o(status_ready_o),
       .status_i      (status),
       .status_level_o(status_level),
+      .start_valid_i (sector_start),
+      .start_tag_i   (sector_start_tag),
+      .end_valid_i   (sector_end),
+      .end_tag_i     (sector_end_tag),
+      .inflight_i    (inflight),
+      .hold_o        (update_hold),
+      .src_read_i    (source_read),
+      .src_addr_i    (source_addr),
+      .src_state_o   (source_state),
+      .wb_valid_i    (wb_valid),
+      .wb_pattern_i  (wb_pattern),
+      .wb_tag_i      (wb_tag),
+      .wb_state_i    (wb_state),
       .init_busy_o   (init_busy),
+      .init_done_o   (init_done),
+      .busy_o        (bank_busy),
       .ev_o          (coef_ev)
   );
 
@@ -205,6 +249,30 @@ module bhr_ddnp
       .m_last_o     (m_axis_tlast_o),
       .cand_valid_o (cand_valid),
       .cand_o       (cand)
+  );
+
+  // Adaptation
+  bhr_rls u_rls (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .cand_valid_i(cand_valid),
+      .cand_i      (cand),
+      .cfg_i       (rls_cfg),
+      .hold_i      (update_hold),
+      .select_i    (entry_select),
+      .dirty_i     (entry_dirty),
+      .owner_i     (entry_owner),
+      .src_read_o  (source_read),
+      .src_addr_o  (source_addr),
+      .src_state_i (source_state),
+      .wb_valid_o  (wb_valid),
+      .wb_pattern_o(wb_pattern),
+      .wb_tag_o    (wb_tag),
+      .wb_state_o  (wb_state),
+      .inflight_o  (inflight),
+      .end_valid_o (sector_end),
+      .end_tag_o   (sector_end_tag),
+      .ev_o        (rls_ev)
   );
 
 endmodule
