@@ -465,12 +465,12 @@ All values are integers and every step is exact unless it names a rounding. ``>>
 #. Gain, 32 fraction bits: g_j = sat32((pi_j R + 2^(h-1)) >>> h) for j = 1, 2.
 #. Taps: T_j' = T_j + ((g_j e + 2^13) >>> 14).
 #. P: A1 = A - ((g1 pi1 + 2^23) >>> 24), B1 = B - ((g1 pi2 + 2^23) >>> 24), C1 = C - ((g2 pi2 + 2^23) >>> 24), then A' = A1 + ((A1 + 2^(K-1)) >>> K), and likewise B' from B1 and C' from C1.
-#. Means: M_j' = sat24(M_j + ((N_j + 2^(K-1)) >>> K)), where sat24 clamps to the signed 24-bit range.
+#. Means: M_j' = M_j + ((N_j + 2^(K-1)) >>> K). M_j' lies between M_j and y_j * 2^14, so it always fits its field.
 #. Variance, 8 fraction bits: V' = V + ((e^2 - V + 2^(K-1)) >>> K).
 
 The update diverges when s < 0, when |T1'| or |T2'| is 2^22 or more (a tap magnitude of one or more), when A' or C' is negative or larger than ``P_LIMIT``, when B' is outside the signed 32-bit range, or when V' is below ``VAR_FLOOR`` or above ``VAR_CEIL``. An update that does not diverge writes T1', T2', M0', M1', M2', V', A', B' and C', each of which then fits its field. An update that diverges writes the source entry unchanged except for P11 = P22 = ``INIT_DELTA`` and P12 = 0, counts the event in ``DIVERGE_COUNT`` and sets ``ERROR.DIVERGENCE``. Either write makes the entry dirty and owned by T.
 
-With every input in range, the magnitudes stay within these widths, which a design may use: N_j 25 bits signed, x_j 15 bits, e 17 bits, s 47 bits, d 41 bits (so msb is 27 to 40 and h is 5 to 24), T_j' 35 bits, A1, B1 and C1 40 bits, V' 33 bits.
+A gain that saturates always makes the update diverge, because |g_j| = 2^31 needs |pi_j| of 2^28 or more, which takes A1 or C1 below -2^35. With every input in range, the magnitudes stay within these widths, which a design may use: N_j 25 bits signed, x_j 15 bits, e 17 bits, s 47 bits, d 41 bits (so msb is 27 to 40 and h is 5 to 24), T_j' 35 bits, A1, B1 and C1 40 bits, V' 33 bits.
 
 Erasures
 ~~~~~~~~
