@@ -292,7 +292,8 @@ SYNTH_DIR := $(BUILD)/synth
 synth: SYNTH_SDC := syn/constraints.sdc
 synth: SYNTH_RESET := rst_ni
 synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu lane_acs=bhr_lane_acs \
-  lane_llr=bhr_lane_llr merge=bhr_merge coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
+  lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math coef=bhr_coef \
+  coef_conv=bhr_coef_conv csr=bhr_csr
 synth: $(RTL_LIST)
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.v $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/run.json
