@@ -103,7 +103,7 @@ Each ACS forms its select from the difference of the two predecessor metrics plu
 Merge
 -----
 
-Every slot hands the merge one window descriptor, empty or not, in slot order. The merge consumes descriptors alternately from lane 0 and lane 1, skips empty ones, and drains full windows in natural order from two buffers per lane. When a buffer is drained it pulses ``buf_release`` to the ingress, which keeps a credit count per lane. The output register is a skid buffer, so ``m_axis_tready_i`` has no combinational path into the merge. Every output transfer also presents a candidate record for adaptation (``cand_valid`` and ``cand`` in ``bhr_ddnp``), in the cycle of the transfer:
+Every slot hands the merge one window descriptor, empty or not, in slot order. The merge consumes descriptors alternately from lane 0 and lane 1, skips empty ones, and drains full windows in natural order from three buffers per lane (``MERGE_BUFS``), which leaves the credit loop 63 cycles of margin at full rate. When a buffer is drained it pulses ``buf_release`` to the ingress, which keeps a credit count per lane. The output register is a skid buffer, so ``m_axis_tready_i`` has no combinational path into the merge. Every output transfer also presents a candidate record for adaptation (``cand_valid`` and ``cand`` in ``bhr_ddnp``), in the cycle of the transfer:
 
 .. list-table::
    :header-rows: 1

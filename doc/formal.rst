@@ -137,7 +137,7 @@ The merge proof assumes that the lanes keep the contract below, and checks the o
    * - LLR writes
      - After a non-empty descriptor, indices 63 down to 0 on consecutive cycles from the next cycle. The next descriptor of the lane comes no earlier than the write of index 0.
    * - Credit
-     - A non-empty descriptor is handed only while the lane has fewer than two windows that ``buf_release_o`` has not yet freed
+     - A non-empty descriptor is handed only while the lane has fewer than ``MERGE_BUFS`` (three) windows that ``buf_release_o`` has not yet freed
    * - Lead
      - A lane hands position p only once the other lane has handed every position before p - 5
    * - Window
@@ -164,7 +164,7 @@ The merge proof assumes that the lanes keep the contract below, and checks the o
    * - ``Progress_A``
      - A written window whose earlier positions have all been handed waits fewer than 8 cycles for the output to become valid
    * - ``ReleaseInStep_A``
-     - ``buf_release_o`` frees a lane's buffer no later than its window's last beat leaves and no more than two windows ahead
+     - ``buf_release_o`` frees a lane's buffer no later than its window's last beat leaves and no more than ``MERGE_BUFS`` windows ahead
    * - ``QueueRoom_A``
      - The harness's own queues never overflow
 
@@ -184,10 +184,10 @@ The merge at its real size is too large for an unbounded proof with these engine
      - Real size. First descriptors of both lanes, 64 writes, the bypass of bit 0 and the first beats out.
    * - ``window8_bmc``
      - 18 cycles, 80 to 130 s
-     - 8-bit windows. The first windows of both lanes out, both credits taken, the second windows written.
+     - 8-bit windows. The first windows of both lanes out, every credit taken, the later windows written.
    * - ``window8_cover``
      - 18 cycles, 10 s
-     - Reaches both lanes with two windows outstanding, a beat with ``m_last_o`` and a watched bit at the output
+     - Reaches both lanes with every credit outstanding, a beat with ``m_last_o`` and a watched bit at the output
 
 Note that the merge relies on the slot spacing. With descriptors of one lane in consecutive cycles its descriptor queue of four overflows (``DescRoom_A``). Any spacing of two cycles or more passes in simulation.
 

@@ -86,9 +86,9 @@ Lane l starts slot n, its next position, in the cycle after all of these hold:
 
 Position -1 counts as complete after reset, and the three padding positions after a sector count as complete as soon as the sector's last beat is accepted, so slot 0 starts without input and B of a sector's last window runs without the next sector.
 
-The jobs come from the table entries of windows n - 1, n - 2 and n - 4 as listed in *Design notes*, section *Positions and slots*. Each lane tracks its own next position, so one lane can run ahead of the other while it waits for credits. Each lane starts with two credits, spends one at a start whose B job is valid, and gets one back for every ``buf_release_i`` pulse. A pulse in cycle C can start a slot in cycle C + 2.
+The jobs come from the table entries of windows n - 1, n - 2 and n - 4 as listed in *Design notes*, section *Positions and slots*. Each lane tracks its own next position, so one lane can run ahead of the other while it waits for credits. Each lane starts with ``MERGE_BUFS`` (three) credits, spends one at a start whose B job is valid, and gets one back for every ``buf_release_i`` pulse. A pulse in cycle C can start a slot in cycle C + 2.
 
-Each lane also keeps the age of its last two slot starts. A slot has finished with the store at age 76 (``REC_LAT`` + ``SLOT_CYCLES``) and with the snapshot at age 84 (``SLOT_SPAN``). Because two starts of a lane are at least 64 cycles apart, the slot before those two is always finished, so two ages per lane tell the last finished position of each lane. Ring entry w is free once slots w + 4 and w + 5 have finished with the store. One slot of each lane is involved, so position p may be written when p - 4 is not past the last finished position of either lane. The scheduler registers this limit as ``free_limit``, the highest position whose entry is free. It is 2 after reset (``FreeLimitReset``), because lane 0 counts slot -2 as its last finished one.
+Each lane also keeps the age of its last two slot starts. A slot has finished with the store at age 76 (``REC_LAT`` + ``SLOT_CYCLES``) and with the snapshot at age 86 (``SLOT_SPAN``, which includes ``BMU_LAT`` and the one-cycle lag of the chained engines). Because two starts of a lane are at least 64 cycles apart, the slot before those two is always finished, so two ages per lane tell the last finished position of each lane. Ring entry w is free once slots w + 4 and w + 5 have finished with the store. One slot of each lane is involved, so position p may be written when p - 4 is not past the last finished position of either lane. The scheduler registers this limit as ``free_limit``, the highest position whose entry is free. It is 2 after reset (``FreeLimitReset``), because lane 0 counts slot -2 as its last finished one.
 
 The look-ahead vector ``free_ahead`` compares each position with both lanes' finished positions plus four, and the comparison between the lanes only selects the result. It is therefore not behind the adder of the limit. The vector carries a keep attribute, because synthesis otherwise shares one comparator among the three offsets that the intake selects from and places the accept in front of its carry chain.
 
@@ -174,7 +174,7 @@ Timing
    * - Slot finished with the store, its entries can be released
      - T + 76
    * - Slot finished with the snapshot
-     - T + 84
+     - T + 86
    * - Earliest acceptance of a beat that needed that release
      - T + 79
    * - ``buf_release_i`` pulse to the earliest slot start it allows
