@@ -40,6 +40,23 @@ package bhr_model_pkg;
   localparam int REG_FRAMING_COUNT = 'h024;
   localparam int REG_DROPPED_COUNT = 'h028;
   localparam int REG_FW_TOOK_COUNT = 'h02C;
+  localparam int REG_ADAPT_CTRL = 'h030;
+  localparam int REG_P_LIMIT = 'h034;
+  localparam int REG_VAR_FLOOR = 'h038;
+  localparam int REG_VAR_CEIL = 'h03C;
+  localparam int REG_QUALITY_CTRL = 'h040;
+  localparam int REG_QUALITY = 'h044;
+  localparam int REG_QUALITY_LOW = 'h048;
+  localparam int REG_QUALITY_BITS = 'h04C;
+  localparam int REG_DIVERGE_COUNT = 'h050;
+  localparam int REG_OWNER_SKIP_COUNT = 'h054;
+  localparam int REG_HOLD_SKIP_COUNT = 'h058;
+  localparam int REG_DISCARD_COUNT = 'h05C;
+  localparam int REG_ERASED_COUNT = 'h060;
+  localparam int REG_CLIP_COUNT = 'h064;
+  localparam int REG_SECTOR_COUNT = 'h068;
+  localparam int UPDATE_COUNT_BASE = 'h100;
+  localparam int SKIP_COUNT_BASE = 'h180;
   localparam int SHADOW_BASE = 'h1000;
   localparam int ACTIVE_BASE = 'h1800;
   localparam int ENTRY_STATE_BASE = 'h2000;
@@ -50,21 +67,49 @@ package bhr_model_pkg;
   localparam logic [31:0] PR_TARGET_RESET = 32'h0010_2010;
   localparam logic [31:0] INIT_VAR_RESET = 32'h0000_8378;
   localparam logic [31:0] INIT_DELTA_RESET = 32'h0200_0000;
+  localparam logic [31:0] ADAPT_CTRL_RESET = 32'h0004_0880;
+  localparam logic [31:0] P_LIMIT_RESET = 32'hFFFF_FFFF;
+  localparam logic [31:0] VAR_FLOOR_RESET = 32'h0000_0100;
+  localparam logic [31:0] VAR_CEIL_RESET = 32'h00FF_FFFF;
+  localparam logic [31:0] QUALITY_CTRL_RESET = 32'h0000_0004;
 
   // Writable bits of each register
   localparam logic [31:0] CTRL_MASK = 32'h0000_0001;
   localparam logic [31:0] LLR_SCALE_MASK = 32'h00FF_0FFF;
   localparam logic [31:0] PR_TARGET_MASK = 32'h00FF_FFFF;
   localparam logic [31:0] INIT_VAR_MASK = 32'h00FF_FFFF;
-  localparam logic [31:0] ERROR_MASK = 32'h0000_0007;
+  localparam logic [31:0] ERROR_MASK = 32'h0000_000F;
+  localparam logic [31:0] ADAPT_CTRL_MASK = 32'h003F_3FF3;
+  localparam logic [31:0] VAR_LIMIT_MASK = 32'h00FF_FFFF;
+  localparam logic [31:0] QUALITY_CTRL_MASK = 32'h0000_003F;
 
   // Command and error bits
   localparam int CMD_INIT = 0;
   localparam int CMD_FW_COMMIT = 1;
   localparam int CMD_FW_DISCARD = 2;
+  localparam int CMD_CLEAR_STATS = 3;
   localparam int ERROR_TAG_CHANGE = 0;
   localparam int ERROR_TRAINING_CHANGE = 1;
   localparam int ERROR_OVERLENGTH = 2;
+  localparam int ERROR_DIVERGENCE = 3;
+
+  // Adaptation timing, in cycles from the event named
+  localparam int ADAPT_ISSUE_LAT = 2;
+  localparam int ADAPT_WB_LAT = 32;
+  localparam int ADAPT_FLIGHT = 36;
+  localparam int SECTOR_END_LAT = 3;
+  localparam int INIT_DRAIN = 40;
+  localparam int INIT_RESET_CYCLES = 66;
+  localparam int COUNT_LAT = 4;
+  localparam int QUALITY_LAT = 32;
+  localparam int ERROR_LAT = 4;
+  localparam int BANK_WAIT_MAX = ADAPT_FLIGHT + 10;
+  localparam int COEF_SHADOW_LAT = 5;
+
+  // Adaptation limits
+  localparam int FORGET_K_MIN = 6;
+  localparam int FORGET_K_MAX = 12;
+  localparam int QUALITY_COUNT_MAX = (1 << 20) - 1;
 
   // Address classes, as the covergroups and the checks see them
   typedef enum int {
@@ -80,6 +125,23 @@ package bhr_model_pkg;
     ADDR_WINDOW_HOLE,
     ADDR_UNMAPPED
   } addr_class_e;
+
+  // Fate of a chosen candidate at its issue check
+  typedef enum int {
+    ISSUE_UPDATE,
+    ISSUE_HOLD_SKIP,
+    ISSUE_BUSY_SKIP,
+    ISSUE_OWNER_SKIP
+  } issue_outcome_e;
+
+  // Ways a status is applied or held up
+  typedef enum int {
+    STATUS_PASSED,
+    STATUS_FAILED,
+    STATUS_DROPPED,
+    STATUS_WAITED_SECTOR,
+    STATUS_WAITED_FLIGHT
+  } status_outcome_e;
 
   // Detector coefficients of one pattern
   typedef struct {

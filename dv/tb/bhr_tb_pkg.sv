@@ -464,6 +464,14 @@ package bhr_tb_pkg;
     int apri_extremes[2];
     int clipped_bits[2];
 
+    // Adaptation, status, statistics and quality counts, indexed by the model's enums
+    int issue_outcomes[4];
+    int status_outcomes[5];
+    int divergence_reads;
+    int bank_during_updates;
+    int clear_meetings[2];
+    int quality_captures[2];
+
     covergroup sector_cg;
       option.per_instance = 1;
       length_cp: coverpoint length_class {
@@ -975,6 +983,18 @@ package bhr_tb_pkg;
         llrs.push_back(int'($signed(record.out_data[beat][5:0])));
         llrs.push_back(int'($signed(record.out_data[beat][13:8])));
       end
+    endfunction
+
+    // Model state at the present, for the tests' helpers
+    function bit model_quiet();
+      return 1;
+    endfunction
+
+    function logic [31:0] expected_register(int addr);
+      logic [31:0] rdata;
+      bit slverr;
+      model.apb(0, 16'(addr), '0, '0, rdata, slverr);
+      return rdata;
     endfunction
 
     // Beats still owed by the block
@@ -1738,6 +1758,36 @@ package bhr_tb_pkg;
       return sector;
     endfunction
 
+    // Sector of a fixed length with one tag and training flag on every beat
+    function bhr_sector adapt_sector(
+        int beats, int tag, bit training, erase_kind_e erase_kind = ERASE_NONE,
+        noise_kind_e noise_kind = NOISE_LOW, gap_kind_e gap_kind = GAP_NONE);
+      bhr_sector sector = fixed_sector(beats, erase_kind, APRI_NONE, gap_kind, noise_kind);
+      set_tag(sector, tag, training);
+      return sector;
+    endfunction
+
+    static function void set_tag(bhr_sector sector, int tag, bit training);
+      sector.tag = 4'(tag);
+      sector.training = training;
+      foreach (sector.tuser[beat]) begin
+        sector.tuser[beat][8:5] = 4'(tag);
+        sector.tuser[beat][4]   = training;
+      end
+    endfunction
+
+    // Known bits of every beat, for training on a chosen pattern
+    static function void fill_known(bhr_sector sector, bit value);
+      foreach (sector.tuser[beat]) sector.tuser[beat][3:2] = {value, value};
+    endfunction
+
+    // Erase bits first to first + count - 1
+    static function void erase_bits(bhr_sector sector, int first, int count);
+      for (int k = first; k < first + count && k < sector.bits(); k++) begin
+        if (k >= 0) sector.tuser[k/2][k%2] = 1'b1;
+      end
+    endfunction
+
     function int current_target_tap(int index);
       return scoreboard.model.target_tap(index);
     endfunction
@@ -2058,6 +2108,89 @@ package bhr_tb_pkg;
 
     function void require(bit condition, string what);
       if (!condition) env.scoreboard.error($sformatf("corner not reached: %s", what));
+    endfunction
+
+    // Adaptation controls, each written through APB and so captured by the model
+    task enable_adaptation(bit train_en, bit dd_en, int forget_k = 8, int threshold = 8,
+                           int margin = 4);
+      reg_write(REG_ADAPT_CTRL, {
+                10'd0, 6'(margin), 2'd0, 6'(threshold), 4'(forget_k), 2'd0, dd_en, train_en});
+    endtask
+
+    task disable_adaptation();
+      logic [31:0] value;
+      reg_read(REG_ADAPT_CTRL, value);
+      reg_write(REG_ADAPT_CTRL, value & ~32'h3);
+    endtask
+
+    task set_divergence_limits(logic [31:0] p_limit, int var_floor, int var_ceil);
+      reg_write(REG_P_LIMIT, p_limit);
+      reg_write(REG_VAR_FLOOR, 32'(var_floor));
+      reg_write(REG_VAR_CEIL, 32'(var_ceil));
+    endtask
+
+    task set_low_thresh(int threshold);
+      reg_write(REG_QUALITY_CTRL, 32'(threshold));
+    endtask
+
+    task clear_stats();
+      reg_write(REG_CMD, 32'(1) << CMD_CLEAR_STATS);
+    endtask
+
+    // Decoder statuses
+    task send_status(int tag, bit pass, int gap = 0);
+      env.status.push(tag, pass, gap);
+    endtask
+
+    task wait_statuses();
+      while (!env.status.idle()) @(negedge vif.clk_i);
+    endtask
+
+    // Bank reads, each compared with the model when it completes
+    task read_entry(int pattern, bit active, output logic [31:0] values[NUM_FIELDS]);
+      for (int field = 0; field < NUM_FIELDS; field++) begin
+        reg_read(active ? active_addr(pattern, field) : shadow_addr(pattern, field), values[field]);
+      end
+    endtask
+
+    task read_entry_state(int pattern, output logic [31:0] value);
+      reg_read(ENTRY_STATE_BASE + 4 * pattern, value);
+    endtask
+
+    // Every counter and quality register, each compared with the model
+    task read_statistics();
+      for (int addr = REG_FRAMING_COUNT; addr <= REG_FW_TOOK_COUNT; addr += 4) read_only(addr);
+      for (int addr = REG_QUALITY; addr <= REG_SECTOR_COUNT; addr += 4) read_only(addr);
+      for (int pattern = 0; pattern < NPAT; pattern++) begin
+        read_only(UPDATE_COUNT_BASE + 4 * pattern);
+        read_only(SKIP_COUNT_BASE + 4 * pattern);
+      end
+    endtask
+
+    // Wait until the block and the model are quiet: every driver idle, every beat out, the
+    // model's timeline at the present, no pass, no update in flight and no status queued
+    task wait_quiet(int limit = 50000);
+      int waited = 0;
+      while (!(env.source.idle() && env.apb.idle() && env.status.idle()) && waited < limit) begin
+        @(negedge vif.clk_i);
+        waited++;
+      end
+      while (!(env.scoreboard.outstanding() == 0 && env.scoreboard.model_quiet()) &&
+             waited < limit) begin
+        @(negedge vif.clk_i);
+        waited++;
+      end
+      if (waited >= limit) begin
+        env.scoreboard.error($sformatf(
+                             "wait_quiet: block or model still busy after %0d cycles", limit));
+      end
+      env.wait_cycles(QUALITY_LAT + COUNT_LAT + ERROR_LAT);
+    endtask
+
+    // The model's value of a register for a read completing in the next cycle. Call it once
+    // wait_quiet() has returned, when the model has caught up with the present.
+    function logic [31:0] expected_register(int addr);
+      return env.scoreboard.expected_register(addr);
     endfunction
   endclass
 
