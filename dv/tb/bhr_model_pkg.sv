@@ -110,6 +110,8 @@ package bhr_model_pkg;
   localparam int FORGET_K_MIN = 6;
   localparam int FORGET_K_MAX = 12;
   localparam int QUALITY_COUNT_MAX = (1 << 20) - 1;
+  localparam int STATUS_QUEUE_DEPTH = 4;
+  localparam int SECTOR_BITS_LIMIT = 40960;
 
   // Address classes, as the covergroups and the checks see them
   typedef enum int {
@@ -119,6 +121,7 @@ package bhr_model_pkg;
     ADDR_STATUS,
     ADDR_ERROR,
     ADDR_COUNTER,
+    ADDR_QUALITY,
     ADDR_SHADOW,
     ADDR_ACTIVE,
     ADDR_ENTRY_STATE,
@@ -494,6 +497,324 @@ package bhr_model_pkg;
   endclass
 
   // Register file, coefficient bank and status queue
+  // Adaptation and quality controls of a sector, captured at its first output transfer
+  typedef struct {
+    bit train_en;
+    bit dd_en;
+    int forget_k;
+    int threshold;
+    int margin;
+    longint p_limit;
+    longint var_floor;
+    longint var_ceil;
+    longint delta;
+    int low_thresh;
+  } adapt_ctl_t;
+
+  // RLS state of one entry as plain integers
+  typedef struct {
+    longint t1;
+    longint t2;
+    longint m0;
+    longint m1;
+    longint m2;
+    longint variance;
+    longint p11;
+    longint p12;
+    longint p22;
+  } rls_entry_t;
+
+  // RLS update of one entry, bit for bit
+  class bhr_rls;
+
+    static function longint sat(longint value, int width);
+      longint high = (longint'(1) <<< (width - 1)) - 1;
+      longint low = -(longint'(1) <<< (width - 1));
+      if (value > high) return high;
+      if (value < low) return low;
+      return value;
+    endfunction
+
+    static function int clamp_k(int forget_k);
+      if (forget_k < FORGET_K_MIN) return FORGET_K_MIN;
+      if (forget_k > FORGET_K_MAX) return FORGET_K_MAX;
+      return forget_k;
+    endfunction
+
+    static function int msb_of(longint value);
+      int msb = 0;
+      for (int bit_index = 0; bit_index < 63; bit_index++) begin
+        if (value[bit_index]) msb = bit_index;
+      end
+      return msb;
+    endfunction
+
+    static function rls_entry_t from_fields(longint unsigned fields[NUM_FIELDS]);
+      rls_entry_t entry;
+      entry.t1 = sign_extend(fields[FIELD_T1], 24);
+      entry.t2 = sign_extend(fields[FIELD_T2], 24);
+      entry.m0 = sign_extend(fields[FIELD_M0], 24);
+      entry.m1 = sign_extend(fields[FIELD_M1], 24);
+      entry.m2 = sign_extend(fields[FIELD_M2], 24);
+      entry.variance = longint'(fields[FIELD_VAR] & 'hFF_FFFF);
+      entry.p11 = longint'(fields[FIELD_P11] & 'hFFFF_FFFF);
+      entry.p12 = sign_extend(fields[FIELD_P12], 32);
+      entry.p22 = longint'(fields[FIELD_P22] & 'hFFFF_FFFF);
+      return entry;
+    endfunction
+
+    static function void to_fields(rls_entry_t entry, output longint unsigned fields[NUM_FIELDS]);
+      fields[FIELD_T1]  = entry.t1 & 'hFF_FFFF;
+      fields[FIELD_T2]  = entry.t2 & 'hFF_FFFF;
+      fields[FIELD_M0]  = entry.m0 & 'hFF_FFFF;
+      fields[FIELD_M1]  = entry.m1 & 'hFF_FFFF;
+      fields[FIELD_M2]  = entry.m2 & 'hFF_FFFF;
+      fields[FIELD_VAR] = entry.variance & 'hFF_FFFF;
+      fields[FIELD_P11] = entry.p11 & 'hFFFF_FFFF;
+      fields[FIELD_P12] = entry.p12 & 'hFFFF_FFFF;
+      fields[FIELD_P22] = entry.p22 & 'hFFFF_FFFF;
+    endfunction
+
+    // Entry that the write-back stores, and whether the update diverged
+    static function bit update(rls_entry_t source, int y0, int y1, int y2, int forget_k,
+                               longint p_limit, longint var_floor, longint var_ceil, longint delta,
+                               output rls_entry_t result);
+      int k = clamp_k(forget_k);
+      longint round_k = longint'(1) <<< (k - 1);
+      longint y[3];
+      longint mean[3];
+      longint noise[3];
+      longint x[3];
+      longint error;
+      longint pi1;
+      longint pi2;
+      longint quadratic;
+      longint denominator;
+      longint gain1;
+      longint gain2;
+      longint a1;
+      longint b1;
+      longint c1;
+      int msb;
+      int shift;
+      longint recip;
+      rls_entry_t next;
+      bit diverged = 0;
+
+      y = '{y0, y1, y2};
+      mean = '{source.m0, source.m1, source.m2};
+
+      // Noise, regressor and prediction error
+      for (int j = 0; j < 3; j++) begin
+        noise[j] = y[j] * 16384 - mean[j];
+        x[j] = (noise[j] + 512) >>> 10;
+      end
+      error = x[0] - ((source.t1 * x[1] + source.t2 * x[2] + (longint'(1) <<< 21)) >>> 22);
+
+      // P times x and the quadratic form
+      pi1 = sat((source.p11 * x[1] + source.p12 * x[2] + 2048) >>> 12, 32);
+      pi2 = sat((source.p12 * x[1] + source.p22 * x[2] + 2048) >>> 12, 32);
+      quadratic = x[1] * pi1 + x[2] * pi2;
+
+      next = source;
+      if (quadratic < 0) begin
+        diverged = 1;
+      end else begin
+        // Gain through the reciprocal table
+        denominator = (longint'(1) <<< 28) - (longint'(1) <<< (28 - k)) + (quadratic >>> k);
+        msb = msb_of(denominator);
+        recip = bhr_conversion::recip(int'((denominator >> (msb - 7)) & 127));
+        shift = msb + k - 28;
+        gain1 = sat((pi1 * recip + (longint'(1) <<< (shift - 1))) >>> shift, 32);
+        gain2 = sat((pi2 * recip + (longint'(1) <<< (shift - 1))) >>> shift, 32);
+
+        // Taps, P, means and variance
+        next.t1 = source.t1 + ((gain1 * error + 8192) >>> 14);
+        next.t2 = source.t2 + ((gain2 * error + 8192) >>> 14);
+        a1 = source.p11 - ((gain1 * pi1 + (longint'(1) <<< 23)) >>> 24);
+        b1 = source.p12 - ((gain1 * pi2 + (longint'(1) <<< 23)) >>> 24);
+        c1 = source.p22 - ((gain2 * pi2 + (longint'(1) <<< 23)) >>> 24);
+        next.p11 = a1 + ((a1 + round_k) >>> k);
+        next.p12 = b1 + ((b1 + round_k) >>> k);
+        next.p22 = c1 + ((c1 + round_k) >>> k);
+        next.m0 = sat(source.m0 + ((noise[0] + round_k) >>> k), 24);
+        next.m1 = sat(source.m1 + ((noise[1] + round_k) >>> k), 24);
+        next.m2 = sat(source.m2 + ((noise[2] + round_k) >>> k), 24);
+        next.variance = source.variance + ((error * error - source.variance + round_k) >>> k);
+
+        // Divergence
+        if (next.t1 >= (longint'(1) <<< 22) || next.t1 <= -(longint'(1) <<< 22)) diverged = 1;
+        if (next.t2 >= (longint'(1) <<< 22) || next.t2 <= -(longint'(1) <<< 22)) diverged = 1;
+        if (next.p11 < 0 || next.p11 > p_limit || next.p22 < 0 || next.p22 > p_limit) begin
+          diverged = 1;
+        end
+        if (next.p12 != sat(next.p12, 32)) diverged = 1;
+        if (next.variance < var_floor || next.variance > var_ceil) diverged = 1;
+      end
+
+      if (diverged) begin
+        result = source;
+        result.p11 = delta;
+        result.p22 = delta;
+        result.p12 = 0;
+      end else begin
+        result = next;
+      end
+      return diverged;
+    endfunction
+
+  endclass
+
+  // Saturating 32-bit counter whose events reach a read COUNT_LAT cycles later
+  class bhr_counter;
+    longint unsigned settled;
+    longint event_cycles[$];
+    int event_amounts[$];
+
+    function void reset();
+      settled = 0;
+      event_cycles = {};
+      event_amounts = {};
+    endfunction
+
+    function void add(longint cycle, int amount);
+      if (amount == 0) return;
+      event_cycles.push_back(cycle);
+      event_amounts.push_back(amount);
+    endfunction
+
+    function void settle(longint through);
+      while (event_cycles.size() > 0 && event_cycles[0] <= through) begin
+        settled += event_amounts[0];
+        if (settled > 32'hFFFF_FFFF) settled = 32'hFFFF_FFFF;
+        void'(event_cycles.pop_front());
+        void'(event_amounts.pop_front());
+      end
+    endfunction
+
+    // Value of a read completing in this cycle
+    function longint unsigned read(longint cycle);
+      settle(cycle - COUNT_LAT);
+      return settled;
+    endfunction
+
+    // Clear completing in this cycle: events from cycle - 3 on are kept
+    function void clear(longint cycle);
+      settle(cycle - COUNT_LAT);
+      settled = 0;
+    endfunction
+
+    // Events in a range of cycles
+    function int events_in(longint first, longint last);
+      int count = 0;
+      foreach (event_cycles[index]) begin
+        if (event_cycles[index] >= first && event_cycles[index] <= last) count++;
+      end
+      return count;
+    endfunction
+
+    // Every event, settled or not
+    function longint unsigned total();
+      longint unsigned sum = settled;
+      foreach (event_amounts[index]) sum += event_amounts[index];
+      return (sum > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : sum;
+    endfunction
+  endclass
+
+  // Sticky ERROR bit: an event in cycle e shows in a read in e + 1 at the earliest and in
+  // e + ERROR_LAT at the latest, and a clear acts on sets before its own cycle
+  class bhr_sticky_bit;
+    longint sets  [$];
+    longint clears[$];
+
+    function void reset();
+      sets   = {};
+      clears = {};
+    endfunction
+
+    function void set(longint cycle);
+      sets.push_back(cycle);
+    endfunction
+
+    function void clear(longint cycle);
+      longint oldest;
+      clears.push_back(cycle);
+
+      // Drop sets that this clear certainly removed, and clears older than every set
+      while (sets.size() > 0 && sets[0] + ERROR_LAT <= cycle) void'(sets.pop_front());
+      oldest = (sets.size() > 0) ? sets[0] : cycle;
+      while (clears.size() > 1 && clears[0] <= oldest) void'(clears.pop_front());
+    endfunction
+
+    // Read completing in this cycle: must read 1 when certain, 0 when not possible
+    function void read(longint cycle, output bit certain, output bit possible);
+      certain  = 0;
+      possible = 0;
+      foreach (sets[index]) begin
+        longint set_cycle = sets[index];
+        bit may_be_cleared = 0;
+        bit surely_cleared = 0;
+        if (set_cycle >= cycle) continue;
+        foreach (clears[clear_index]) begin
+          longint clear_cycle = clears[clear_index];
+          if (clear_cycle > set_cycle && clear_cycle < cycle) may_be_cleared = 1;
+          if (clear_cycle >= set_cycle + ERROR_LAT && clear_cycle < cycle) surely_cleared = 1;
+        end
+        if (!may_be_cleared && cycle >= set_cycle + ERROR_LAT) certain = 1;
+        if (!surely_cleared) possible = 1;
+      end
+    endfunction
+  endclass
+
+  // Sector as the model sees it
+  class bhr_model_sector;
+    int id;
+    int tag;
+    bit training;
+    bhr_snapshot snap;
+    int y[$];
+    int apri[$];
+    bit erase[$];
+    bit known[$];
+    longint accept_cycle[$];
+    bit complete;
+    bhr_detect_result expected;
+
+    // Bits that the candidates use, which are the plan's for a sector cut by reset
+    int cand_y[$];
+    bit cand_known[$];
+    bit cand_erased[$];
+
+    // Timeline
+    longint start_cycle = -1;
+    longint last_out_cycle = -1;
+    bit ctl_captured;
+    adapt_ctl_t ctl;
+
+    function int beats_in();
+      return accept_cycle.size();
+    endfunction
+
+    function void set_expected(bhr_detect_result result, int bit_y[$], bit bit_erase[$],
+                               bit bit_known[$]);
+      expected = result;
+      cand_y = bit_y;
+      cand_known = bit_known;
+      bhr_detector::erased_bits(snap, bit_y, bit_erase, cand_erased);
+    endfunction
+
+    // Cycle of its end, or -1 before its last output transfer
+    function longint end_cycle();
+      return (last_out_cycle < 0) ? -1 : last_out_cycle + SECTOR_END_LAT;
+    endfunction
+
+    // Did it end before this cycle?
+    function bit ended_before(longint cycle);
+      return last_out_cycle >= 0 && end_cycle() < cycle;
+    endfunction
+  endclass
+
+  // Register file and coefficient bank
   class bhr_bank_model;
 
     // Registers
@@ -502,10 +823,15 @@ package bhr_model_pkg;
     logic [31:0] pr_target;
     logic [31:0] init_var;
     logic [31:0] init_delta;
+    logic [31:0] adapt_ctrl;
+    logic [31:0] p_limit;
+    logic [31:0] var_floor;
+    logic [31:0] var_ceil;
+    logic [31:0] quality_ctrl;
+
+    // Mirrors for the tests: ERROR bits certainly set, and framing events since reset
     logic [31:0] error_bits;
     longint unsigned framing_count;
-    longint unsigned dropped_count;
-    longint unsigned fw_took_count;
 
     // Bank: two copies of every entry
     longint unsigned fields[2][NPAT][NUM_FIELDS];
@@ -515,11 +841,6 @@ package bhr_model_pkg;
     bit owner_fw[NPAT];
     int owner_tag[NPAT];
 
-    // Statuses accepted and not yet applied
-    int status_tags[$];
-    bit status_pass[$];
-
-    // Events that the quiet-point checks need
     int init_count;
 
     function new();
@@ -532,14 +853,15 @@ package bhr_model_pkg;
       pr_target = PR_TARGET_RESET;
       init_var = INIT_VAR_RESET;
       init_delta = INIT_DELTA_RESET;
+      adapt_ctrl = ADAPT_CTRL_RESET;
+      p_limit = P_LIMIT_RESET;
+      var_floor = VAR_FLOOR_RESET;
+      var_ceil = VAR_CEIL_RESET;
+      quality_ctrl = QUALITY_CTRL_RESET;
       error_bits = '0;
       framing_count = 0;
-      dropped_count = 0;
-      fw_took_count = 0;
-      status_tags = {};
-      status_pass = {};
       init_count = 0;
-      init_pass();
+      init_pass(pr_target, init_var, init_delta);
     endfunction
 
     // Field formats
@@ -586,22 +908,22 @@ package bhr_model_pkg;
       return int'($signed(pr_target[8*index+:8]));
     endfunction
 
-    // Load both copies from the programmed target
-    function void init_pass();
+    // Load both copies from a target, variance and delta
+    function void init_pass(logic [31:0] target, logic [31:0] variance, logic [31:0] delta);
       for (int pattern = 0; pattern < NPAT; pattern++) begin
         for (int copy = 0; copy < 2; copy++) begin
           for (int mean = 0; mean < 3; mean++) begin
             longint level = 0;
             for (int tap = 0; tap < 3; tap++) begin
-              level += longint'(target_tap(tap)) * symbol(pattern, mean + tap);
+              level += longint'($signed(target[8*tap+:8])) * symbol(pattern, mean + tap);
             end
             fields[copy][pattern][FIELD_M0+mean] = longint'(level * 16384) & 'hFF_FFFF;
           end
           fields[copy][pattern][FIELD_T1]  = 0;
           fields[copy][pattern][FIELD_T2]  = 0;
-          fields[copy][pattern][FIELD_VAR] = init_var[23:0];
-          fields[copy][pattern][FIELD_P11] = init_delta;
-          fields[copy][pattern][FIELD_P22] = init_delta;
+          fields[copy][pattern][FIELD_VAR] = variance[23:0];
+          fields[copy][pattern][FIELD_P11] = delta;
+          fields[copy][pattern][FIELD_P22] = delta;
           fields[copy][pattern][FIELD_P12] = 0;
           convert(copy, pattern);
         end
@@ -625,19 +947,59 @@ package bhr_model_pkg;
       return snap;
     endfunction
 
-    // Shadow window write: rebuild the whole entry from the copy the writer reads
-    function void shadow_write(int pattern, int field, logic [31:0] wdata, logic [3:0] strb);
-      int source = (dirty[pattern] && owner_fw[pattern]) ? shadow_copy(
-          pattern
-      ) : active_copy(
-          pattern
-      );
+    // Adaptation and quality controls as a sector captures them
+    function adapt_ctl_t adapt_controls();
+      adapt_ctl_t ctl;
+      ctl.train_en = adapt_ctrl[0];
+      ctl.dd_en = adapt_ctrl[1];
+      ctl.forget_k = bhr_rls::clamp_k(int'(adapt_ctrl[7:4]));
+      ctl.threshold = int'(adapt_ctrl[13:8]);
+      ctl.margin = int'(adapt_ctrl[21:16]);
+      ctl.p_limit = longint'(p_limit);
+      ctl.var_floor = longint'(var_floor[23:0]);
+      ctl.var_ceil = longint'(var_ceil[23:0]);
+      ctl.delta = longint'(init_delta);
+      ctl.low_thresh = int'(quality_ctrl[5:0]);
+      return ctl;
+    endfunction
+
+    // Copy an update or a firmware write reads
+    function int source_copy(int pattern, bit writer_fw, int writer_tag);
+      bit own = dirty[pattern] && (writer_fw ? owner_fw[pattern] :
+          (!owner_fw[pattern] && owner_tag[pattern] == writer_tag));
+      return own ? shadow_copy(pattern) : active_copy(pattern);
+    endfunction
+
+    function rls_entry_t entry_of(int copy, int pattern);
+      longint unsigned entry[NUM_FIELDS];
+      for (int field = 0; field < NUM_FIELDS; field++) entry[field] = fields[copy][pattern][field];
+      return bhr_rls::from_fields(entry);
+    endfunction
+
+    // Whole-entry write of the shadow copy by a sector
+    function void sector_write(int pattern, int tag, rls_entry_t entry);
+      longint unsigned entry_fields[NUM_FIELDS];
+      int target = shadow_copy(pattern);
+      bhr_rls::to_fields(entry, entry_fields);
+      for (int field = 0; field < NUM_FIELDS; field++) begin
+        fields[target][pattern][field] = entry_fields[field];
+      end
+      convert(target, pattern);
+      dirty[pattern] = 1;
+      owner_fw[pattern] = 0;
+      owner_tag[pattern] = tag;
+    endfunction
+
+    // Shadow window write: rebuild the whole entry from the copy the writer reads.
+    // Returns 1 when a sector's change is discarded.
+    function bit shadow_write(int pattern, int field, logic [31:0] wdata, logic [3:0] strb);
+      int source = source_copy(pattern, 1, 0);
       int target = shadow_copy(pattern);
       logic [31:0] image = field_image(fields[source][pattern][field], field);
+      bit took = dirty[pattern] && !owner_fw[pattern];
       for (int lane = 0; lane < 4; lane++) begin
         if (strb[lane]) image[8*lane+:8] = wdata[8*lane+:8];
       end
-      if (dirty[pattern] && !owner_fw[pattern]) fw_took_count = saturate_count(fw_took_count + 1);
       for (int other = 0; other < NUM_FIELDS; other++) begin
         fields[target][pattern][other] = fields[source][pattern][other];
       end
@@ -646,15 +1008,15 @@ package bhr_model_pkg;
       dirty[pattern] = 1;
       owner_fw[pattern] = 1;
       owner_tag[pattern] = 0;
+      return took;
     endfunction
 
     static function longint unsigned saturate_count(longint unsigned value);
       return (value > 32'hFFFF_FFFF) ? 32'hFFFF_FFFF : value;
     endfunction
 
-    // Commands, in the listed order
-    function void command(logic [31:0] bits);
-      if (bits[CMD_INIT]) init_pass();
+    // Firmware commit and discard, in the listed order
+    function void fw_command(logic [31:0] bits);
       for (int pattern = 0; pattern < NPAT; pattern++) begin
         if (bits[CMD_FW_COMMIT] && dirty[pattern] && owner_fw[pattern]) begin
           select[pattern] = !select[pattern];
@@ -666,15 +1028,8 @@ package bhr_model_pkg;
       end
     endfunction
 
-    // Decoder status: pass commits the tag's entries, fail drops them
-    function void accept_status(int tag, bit pass);
-      status_tags.push_back(tag);
-      status_pass.push_back(pass);
-    endfunction
-
-    function void apply_status();
-      int tag = status_tags.pop_front();
-      bit pass = status_pass.pop_front();
+    // Pass commits the tag's entries and fail drops them. Returns 0 when the tag owns none.
+    function bit apply_status(int tag, bit pass);
       bit owned = 0;
       for (int pattern = 0; pattern < NPAT; pattern++) begin
         if (dirty[pattern] && !owner_fw[pattern] && owner_tag[pattern] == tag) begin
@@ -683,13 +1038,16 @@ package bhr_model_pkg;
           dirty[pattern] = 0;
         end
       end
-      if (!owned) dropped_count = saturate_count(dropped_count + 1);
+      return owned;
     endfunction
 
-    // Framing events of the ingress
-    function void framing_event(logic [2:0] bits);
-      error_bits[2:0] |= bits;
-      framing_count = saturate_count(framing_count + 1);
+    // Entries that a sector holds dirty
+    function int sector_dirty_count();
+      int count = 0;
+      for (int pattern = 0; pattern < NPAT; pattern++) begin
+        if (dirty[pattern] && !owner_fw[pattern]) count++;
+      end
+      return count;
     endfunction
 
     // Decode an address
@@ -708,19 +1066,37 @@ package bhr_model_pkg;
         pattern = int'(word[6:2]);
         return ADDR_ENTRY_STATE;
       end
+      if (word >= UPDATE_COUNT_BASE && word < SKIP_COUNT_BASE + 4 * NPAT) begin
+        pattern = int'(word[6:2]);
+        return ADDR_COUNTER;
+      end
       case (int'(word))
         REG_ID: return ADDR_ID;
-        REG_CTRL, REG_LLR_SCALE, REG_PR_TARGET, REG_INIT_VAR, REG_INIT_DELTA: return ADDR_CONTROL;
+        REG_CTRL, REG_LLR_SCALE, REG_PR_TARGET, REG_INIT_VAR, REG_INIT_DELTA, REG_ADAPT_CTRL,
+            REG_P_LIMIT, REG_VAR_FLOOR, REG_VAR_CEIL, REG_QUALITY_CTRL:
+        return ADDR_CONTROL;
         REG_CMD: return ADDR_CMD;
         REG_STATUS: return ADDR_STATUS;
         REG_ERROR: return ADDR_ERROR;
-        REG_FRAMING_COUNT, REG_DROPPED_COUNT, REG_FW_TOOK_COUNT: return ADDR_COUNTER;
+        REG_FRAMING_COUNT, REG_DROPPED_COUNT, REG_FW_TOOK_COUNT, REG_DIVERGE_COUNT,
+            REG_OWNER_SKIP_COUNT, REG_HOLD_SKIP_COUNT, REG_DISCARD_COUNT, REG_ERASED_COUNT,
+            REG_CLIP_COUNT, REG_SECTOR_COUNT:
+        return ADDR_COUNTER;
+        REG_QUALITY, REG_QUALITY_LOW, REG_QUALITY_BITS: return ADDR_QUALITY;
         default: return ADDR_UNMAPPED;
       endcase
     endfunction
 
     static function bit is_bank_window(addr_class_e kind);
       return kind == ADDR_SHADOW || kind == ADDR_ACTIVE;
+    endfunction
+
+    // Accesses that the bank serves: a window access that does not complete with an error
+    static function bit is_bank_access(logic [15:0] address, bit write);
+      int pattern;
+      int field;
+      addr_class_e kind = classify(address, pattern, field);
+      return kind == ADDR_SHADOW || (kind == ADDR_ACTIVE && !write);
     endfunction
 
     static function logic [31:0] apply_strobe(logic [31:0] old_value, logic [31:0] wdata,
@@ -741,74 +1117,765 @@ package bhr_model_pkg;
       return value;
     endfunction
 
-    // One APB transfer as it completes, leaving STATUS to the caller
-    function void apb(bit write, logic [15:0] address, logic [31:0] wdata, logic [3:0] strb,
-                      output logic [31:0] rdata, output bit slverr);
+    // Control register read or write
+    function logic [31:0] control(int word, bit write, logic [31:0] wdata, logic [3:0] strb);
+      case (word)
+        REG_CTRL: begin
+          if (write) ctrl = apply_strobe(ctrl, wdata, strb) & CTRL_MASK;
+          return ctrl;
+        end
+        REG_LLR_SCALE: begin
+          if (write) llr_scale = apply_strobe(llr_scale, wdata, strb) & LLR_SCALE_MASK;
+          return llr_scale;
+        end
+        REG_PR_TARGET: begin
+          if (write) pr_target = apply_strobe(pr_target, wdata, strb) & PR_TARGET_MASK;
+          return pr_target;
+        end
+        REG_INIT_VAR: begin
+          if (write) init_var = apply_strobe(init_var, wdata, strb) & INIT_VAR_MASK;
+          return init_var;
+        end
+        REG_INIT_DELTA: begin
+          if (write) init_delta = apply_strobe(init_delta, wdata, strb);
+          return init_delta;
+        end
+        REG_ADAPT_CTRL: begin
+          if (write) adapt_ctrl = apply_strobe(adapt_ctrl, wdata, strb) & ADAPT_CTRL_MASK;
+          return adapt_ctrl;
+        end
+        REG_P_LIMIT: begin
+          if (write) p_limit = apply_strobe(p_limit, wdata, strb);
+          return p_limit;
+        end
+        REG_VAR_FLOOR: begin
+          if (write) var_floor = apply_strobe(var_floor, wdata, strb) & VAR_LIMIT_MASK;
+          return var_floor;
+        end
+        REG_VAR_CEIL: begin
+          if (write) var_ceil = apply_strobe(var_ceil, wdata, strb) & VAR_LIMIT_MASK;
+          return var_ceil;
+        end
+        default: begin
+          if (write) quality_ctrl = apply_strobe(quality_ctrl, wdata, strb) & QUALITY_CTRL_MASK;
+          return quality_ctrl;
+        end
+      endcase
+    endfunction
+
+  endclass
+
+  // Status in the queue
+  class bhr_model_status;
+    int tag;
+    bit pass;
+    longint accept_cycle;
+    bhr_model_sector waits[$];
+    bit was_ready;
+    bit waited_flight;
+  endclass
+
+  // Update between its issue check and the end of its flight
+  class bhr_model_update;
+    longint issue_cycle;
+    int pattern;
+    int tag;
+    bit diverged;
+    rls_entry_t result;
+  endclass
+
+  // Issue check of one output transfer
+  class bhr_model_check;
+    longint cycle;
+    bhr_model_sector sector;
+    int beat;
+  endclass
+
+  // Quality figures of one sector
+  class bhr_quality_figure;
+    longint visible_from;
+    int tag;
+    int mean;
+    int low;
+    int bits;
+  endclass
+
+  // Receives the model's outcomes, for coverage
+  virtual class bhr_model_observer;
+    pure virtual function void issue_outcome(issue_outcome_e outcome, int pattern, bit training);
+    pure virtual function void status_outcome(status_outcome_e outcome);
+    pure virtual function void bank_access(bit waited_for_updates, bit write);
+    pure virtual function void clear_meeting(bit cleared, bit kept);
+    pure virtual function void quality_capture(int bits);
+  endclass
+
+  // Cycle engine of the block: bank, registers, statistics, statuses, adaptation and quality.
+  // A caller hands it the port events of each cycle in order, and every read sees the state at
+  // the start of its cycle.
+  class bhr_block_model;
+    bhr_bank_model bank;
+    bhr_model_observer observer;
+    longint cycle;
+    string messages[$];
+
+    // Statistics
+    bhr_counter framing;
+    bhr_counter dropped;
+    bhr_counter fw_took;
+    bhr_counter diverge;
+    bhr_counter owner_skip;
+    bhr_counter hold_skip;
+    bhr_counter discard;
+    bhr_counter erased;
+    bhr_counter clipped;
+    bhr_counter sectors;
+    bhr_counter updates[NPAT];
+    bhr_counter skips[NPAT];
+    bhr_counter all_counters[$];
+    bhr_sticky_bit error_bit[4];
+
+    // Initialization pass and its configuration, read in its first cycle
+    bit pass_active;
+    bit entry_unknown;
+    longint pass_first;
+    longint pass_last;
+    bit pass_ended;
+    logic [31:0] pass_target;
+    logic [31:0] pass_var;
+    logic [31:0] pass_delta;
+
+    // Status queue and the sectors between start and end
+    bhr_model_status statuses[$];
+    bhr_model_sector live[$];
+
+    // Updates in flight and issue checks to come
+    bhr_model_update flight[$];
+    longint last_issue[NPAT];
+    bhr_model_check checks[$];
+
+    // Bank window transfer between its first selected cycle and its completion
+    bit bank_open;
+    bit bank_armed;
+    bit bank_write;
+    longint bank_pending_from;
+    bit bank_pending;
+    bit bank_flight_seen;
+
+    // APB write that acts at the end of its cycle
+    bit write_due;
+    logic [15:0] write_addr;
+    logic [31:0] write_data;
+    logic [3:0] write_strb;
+
+    // Quality figures
+    bhr_quality_figure quality_shown;
+    bhr_quality_figure quality_due[$];
+
+    // Outcome totals since reset, for the tests
+    int issue_totals[4];
+    int status_totals[5];
+
+    function new();
+      bank = new();
+      framing = new();
+      dropped = new();
+      fw_took = new();
+      diverge = new();
+      owner_skip = new();
+      hold_skip = new();
+      discard = new();
+      erased = new();
+      clipped = new();
+      sectors = new();
+      all_counters = {
+        framing, dropped, fw_took, diverge, owner_skip, hold_skip, discard, erased, clipped, sectors
+      };
+      for (int pattern = 0; pattern < NPAT; pattern++) begin
+        updates[pattern] = new();
+        skips[pattern]   = new();
+        all_counters.push_back(updates[pattern]);
+        all_counters.push_back(skips[pattern]);
+      end
+      foreach (error_bit[index]) error_bit[index] = new();
+      reset(0);
+    endfunction
+
+    function void mismatch(string message);
+      messages.push_back(message);
+    endfunction
+
+    // Reset released: the pass after reset runs from the first cycle that accepts transfers
+    function void reset(longint release_cycle);
+      bank.reset();
+      foreach (all_counters[index]) all_counters[index].reset();
+      foreach (error_bit[index]) error_bit[index].reset();
+      pass_active = 1;
+      entry_unknown = 1;
+      pass_first = release_cycle;
+      pass_last = release_cycle + INIT_RESET_CYCLES - 1;
+      pass_ended = 0;
+      pass_target = bank.pr_target;
+      pass_var = bank.init_var;
+      pass_delta = bank.init_delta;
+      statuses = {};
+      live = {};
+      flight = {};
+      checks = {};
+      foreach (last_issue[pattern]) last_issue[pattern] = -1000;
+      bank_open = 0;
+      bank_armed = 0;
+      bank_pending = 0;
+      write_due = 0;
+      quality_shown = null;
+      quality_due = {};
+      issue_totals = '{default: 0};
+      status_totals = '{default: 0};
+      cycle = release_cycle - 1;
+    endfunction
+
+    function bit in_pass(longint at);
+      return pass_active && at >= pass_first && at <= pass_last;
+    endfunction
+
+    function bit in_flight(longint at);
+      foreach (flight[index]) begin
+        if (at > flight[index].issue_cycle && at <= flight[index].issue_cycle + ADAPT_FLIGHT) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function int status_level();
+      return statuses.size();
+    endfunction
+
+    // Nothing left that could change state without a port event
+    function bit quiet();
+      return !pass_active && statuses.size() == 0 && flight.size() == 0 && checks.size() == 0 &&
+          live.size() == 0 && !bank_open && quality_due.size() == 0;
+    endfunction
+
+    // Can the issue checks of this cycle be decided?
+    function bit checks_ready(longint at);
+      foreach (checks[index]) begin
+        if (checks[index].cycle > at) break;
+        if (checks[index].sector.expected == null) return 0;
+      end
+      return 1;
+    endfunction
+
+    function bhr_model_check first_blocked(longint at);
+      foreach (checks[index]) begin
+        if (checks[index].cycle > at) break;
+        if (checks[index].sector.expected == null) return checks[index];
+      end
+      return null;
+    endfunction
+
+    // Is the head status ready in this cycle?
+    function bit head_ready();
+      bhr_model_status head;
+      if (statuses.size() == 0 || bank_pending) return 0;
+      head = statuses[0];
+      if (head.accept_cycle >= cycle) return 0;
+      foreach (head.waits[index]) begin
+        if (!head.waits[index].ended_before(cycle)) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Start of a cycle
+    function void begin_cycle(longint at);
+      cycle = at;
+      bank_pending = bank_open && bank_armed && bank_pending_from <= cycle;
+    endfunction
+
+    // Handshake levels of the cycle
+    function void ready_levels(bit s_ready, bit status_ready);
+      bit expected_status_ready = !in_pass(cycle) && status_level() < STATUS_QUEUE_DEPTH;
+      if (in_pass(cycle) && s_ready) begin
+        mismatch($sformatf(
+                 "s_axis_tready high in cycle %0d of an initialization pass (%0d-%0d)",
+                 cycle,
+                 pass_first,
+                 pass_last
+                 ));
+      end
+      if (status_ready != expected_status_ready) begin
+        mismatch($sformatf(
+                 "status_ready expected %0d, seen %0d (%0d statuses queued, pass %0d)",
+                 expected_status_ready,
+                 status_ready,
+                 status_level(),
+                 in_pass(
+                     cycle
+                 )
+                 ));
+      end
+    endfunction
+
+    // Input beat accepted
+    function void input_beat(bhr_model_sector sector, int beat, logic [31:0] data, logic [8:0] user,
+                             bit first);
+      int erased_bits = 0;
+      int clipped_bits = 0;
+      int framing_events = 0;
+      if (in_pass(cycle)) begin
+        mismatch($sformatf("input beat accepted in cycle %0d of an initialization pass", cycle));
+      end
+
+      // Take the snapshot before anything of this cycle acts
+      if (first) begin
+        sector.snap = bank.snapshot();
+        sector.start_cycle = cycle;
+        live.push_back(sector);
+      end
+
+      // Count erasures, clipped samples and framing events
+      for (int lane = 0; lane < 2; lane++) begin
+        int sample = int'($signed(data[8*lane+:8]));
+        bit clip = (sample == -128) || (sample == 127);
+        if (clip) clipped_bits++;
+        if (user[lane] || (clip && sector.snap.clip_erase)) erased_bits++;
+      end
+      erased.add(cycle, erased_bits);
+      clipped.add(cycle, clipped_bits);
+      if (int'(user[8:5]) != sector.tag) begin
+        error_bit[ERROR_TAG_CHANGE].set(cycle);
+        framing_events = 1;
+      end
+      if (user[4] != sector.training) begin
+        error_bit[ERROR_TRAINING_CHANGE].set(cycle);
+        framing_events = 1;
+      end
+      if (beat == SECTOR_BITS_LIMIT / 2) begin
+        error_bit[ERROR_OVERLENGTH].set(cycle);
+        framing_events++;
+      end
+      framing.add(cycle, framing_events);
+      bank.framing_count += framing_events;
+    endfunction
+
+    // Output transfer
+    function void output_transfer(bhr_model_sector sector, int beat, bit last);
+      bhr_model_check check = new();
+      if (!sector.ctl_captured) begin
+        sector.ctl = bank.adapt_controls();
+        sector.ctl_captured = 1;
+      end
+      check.cycle  = cycle + ADAPT_ISSUE_LAT;
+      check.sector = sector;
+      check.beat   = beat;
+      checks.push_back(check);
+      if (last) begin
+        sector.last_out_cycle = cycle;
+        sectors.add(cycle, 1);
+        capture_quality(sector);
+      end
+    endfunction
+
+    function void capture_quality(bhr_model_sector sector);
+      bhr_quality_figure figure = new();
+      longint sum = 0;
+      int count;
+      if (sector.expected == null) begin
+        mismatch($sformatf("sector %0d ended without expected values", sector.id));
+        return;
+      end
+      count = sector.expected.app_magnitude.size();
+      if (count > QUALITY_COUNT_MAX) count = QUALITY_COUNT_MAX;
+      figure.low = 0;
+      for (int k = 0; k < count; k++) begin
+        sum += sector.expected.app_magnitude[k];
+        if (sector.expected.app_magnitude[k] < sector.ctl.low_thresh) figure.low++;
+      end
+      figure.visible_from = cycle + QUALITY_LAT;
+      figure.tag = sector.tag;
+      figure.bits = count;
+      figure.mean = int'((16 * sum) / count);
+      quality_due.push_back(figure);
+      if (observer != null) observer.quality_capture(sector.expected.app_magnitude.size());
+    endfunction
+
+    // First cycle of an APB transfer with psel high
+    function void apb_select(logic [15:0] addr, bit write);
+      if (!bhr_bank_model::is_bank_access(addr, write)) return;
+      bank_open  = 1;
+      bank_armed = 0;
+      bank_write = write;
+    endfunction
+
+    // Status accepted
+    function void status_accept(int tag, bit pass);
+      bhr_model_status status = new();
+      status.tag = tag;
+      status.pass = pass;
+      status.accept_cycle = cycle;
+      foreach (live[index]) begin
+        if (live[index].tag == tag && live[index].start_cycle < cycle &&
+            !(live[index].last_out_cycle >= 0 && live[index].end_cycle() <= cycle)) begin
+          status.waits.push_back(live[index]);
+        end
+      end
+      statuses.push_back(status);
+      if (status.waits.size() > 0 && observer != null)
+        observer.status_outcome(STATUS_WAITED_SECTOR);
+      if (status.waits.size() > 0) status_totals[STATUS_WAITED_SECTOR]++;
+    endfunction
+
+    // Read value of a register as the start of this cycle shows it, and the bits that may
+    // differ because the specification leaves their timing open
+    function void read_register(logic [15:0] addr, output logic [31:0] rdata,
+                                output logic [31:0] free, output bit slverr);
       int pattern;
       int field;
-      addr_class_e kind = classify(address, pattern, field);
-      logic [15:0] word = {address[15:2], 2'b00};
+      addr_class_e kind = bhr_bank_model::classify(addr, pattern, field);
+      int word = int'({addr[15:2], 2'b00});
       rdata  = '0;
+      free   = '0;
       slverr = 0;
       case (kind)
-        ADDR_ID: begin
-          if (write) slverr = 1;
-          else rdata = ID_VALUE;
-        end
-        ADDR_CONTROL: begin
-          case (int'(word))
-            REG_CTRL: begin
-              if (write) ctrl = apply_strobe(ctrl, wdata, strb) & CTRL_MASK;
-              else rdata = ctrl;
-            end
-            REG_LLR_SCALE: begin
-              if (write) llr_scale = apply_strobe(llr_scale, wdata, strb) & LLR_SCALE_MASK;
-              else rdata = llr_scale;
-            end
-            REG_PR_TARGET: begin
-              if (write) pr_target = apply_strobe(pr_target, wdata, strb) & PR_TARGET_MASK;
-              else rdata = pr_target;
-            end
-            REG_INIT_VAR: begin
-              if (write) init_var = apply_strobe(init_var, wdata, strb) & INIT_VAR_MASK;
-              else rdata = init_var;
-            end
-            default: begin
-              if (write) init_delta = apply_strobe(init_delta, wdata, strb);
-              else rdata = init_delta;
-            end
-          endcase
-        end
-        ADDR_CMD: begin
-          if (write) command(apply_strobe('0, wdata, strb));
-        end
-        ADDR_STATUS: begin
-          if (write) slverr = 1;
-        end
+        ADDR_ID: rdata = ID_VALUE;
+        ADDR_CONTROL: rdata = bank.control(word, 0, '0, '0);
+        ADDR_CMD: rdata = '0;
+        ADDR_STATUS: rdata = status_value();
         ADDR_ERROR: begin
-          if (write) error_bits &= ~(apply_strobe('0, wdata, strb) & ERROR_MASK);
-          else rdata = error_bits;
+          for (int index = 0; index < 4; index++) begin
+            bit certain;
+            bit possible;
+            error_bit[index].read(cycle, certain, possible);
+            rdata[index] = certain;
+            free[index]  = possible && !certain;
+          end
+          bank.error_bits = rdata;
         end
-        ADDR_COUNTER: begin
-          if (write) slverr = 1;
-          else if (int'(word) == REG_FRAMING_COUNT) rdata = 32'(framing_count);
-          else if (int'(word) == REG_DROPPED_COUNT) rdata = 32'(dropped_count);
-          else rdata = 32'(fw_took_count);
-        end
+        ADDR_COUNTER: rdata = 32'(counter_of(word).read(cycle));
+        ADDR_QUALITY: rdata = quality_value(word);
         ADDR_SHADOW: begin
-          if (write) shadow_write(pattern, field, wdata, strb);
-          else rdata = field_image(fields[shadow_view(pattern)][pattern][field], field);
+          rdata = bhr_bank_model::field_image(
+              bank.fields[bank.shadow_view(pattern)][pattern][field], field);
         end
         ADDR_ACTIVE: begin
-          if (write) slverr = 1;
-          else rdata = field_image(fields[active_copy(pattern)][pattern][field], field);
+          rdata = bhr_bank_model::field_image(
+              bank.fields[bank.active_copy(pattern)][pattern][field], field);
         end
         ADDR_ENTRY_STATE: begin
-          if (write) slverr = 1;
-          else rdata = entry_state(pattern);
+          rdata = bank.entry_state(pattern);
+          if (entry_unknown) free = 32'h7F;
         end
         default: slverr = 1;
       endcase
+    endfunction
+
+    function bhr_counter counter_of(int word);
+      if (word >= UPDATE_COUNT_BASE && word < SKIP_COUNT_BASE) begin
+        return updates[(word-UPDATE_COUNT_BASE)/4];
+      end
+      if (word >= SKIP_COUNT_BASE) return skips[(word-SKIP_COUNT_BASE)/4];
+      case (word)
+        REG_FRAMING_COUNT: return framing;
+        REG_DROPPED_COUNT: return dropped;
+        REG_FW_TOOK_COUNT: return fw_took;
+        REG_DIVERGE_COUNT: return diverge;
+        REG_OWNER_SKIP_COUNT: return owner_skip;
+        REG_HOLD_SKIP_COUNT: return hold_skip;
+        REG_DISCARD_COUNT: return discard;
+        REG_ERASED_COUNT: return erased;
+        REG_CLIP_COUNT: return clipped;
+        default: return sectors;
+      endcase
+    endfunction
+
+    function logic [31:0] status_value();
+      logic [31:0] value = '0;
+      bit busy = in_flight(cycle);
+      foreach (live[index]) begin
+        if (live[index].start_cycle < cycle &&
+            (live[index].last_out_cycle < 0 || live[index].end_cycle() >= cycle)) begin
+          busy = 1;
+        end
+      end
+      value[0]   = in_pass(cycle);
+      value[3:1] = 3'(status_level());
+      value[4]   = pass_ended && !in_pass(cycle);
+      value[5]   = busy;
+      return value;
+    endfunction
+
+    function logic [31:0] quality_value(int word);
+      logic [31:0] value = '0;
+      while (quality_due.size() > 0 && quality_due[0].visible_from <= cycle) begin
+        quality_shown = quality_due.pop_front();
+      end
+      if (quality_shown == null) return value;
+      case (word)
+        REG_QUALITY: begin
+          value[3:0]   = 4'(quality_shown.tag);
+          value[4]     = 1'b1;
+          value[25:16] = 10'(quality_shown.mean);
+        end
+        REG_QUALITY_LOW: value = 32'(quality_shown.low);
+        default: value = 32'(quality_shown.bits);
+      endcase
+      return value;
+    endfunction
+
+    // APB transfer completing in this cycle: reads now, writes at the end of the cycle
+    function void apb_complete(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
+                               output logic [31:0] rdata, output logic [31:0] free,
+                               output bit slverr);
+      int pattern;
+      int field;
+      addr_class_e kind = bhr_bank_model::classify(addr, pattern, field);
+      read_register(addr, rdata, free, slverr);
+      if (write) begin
+        rdata = '0;
+        free = '0;
+        slverr = !(kind == ADDR_CONTROL || kind == ADDR_CMD || kind == ADDR_ERROR ||
+                   kind == ADDR_SHADOW);
+        if (!slverr) begin
+          write_due  = 1;
+          write_addr = addr;
+          write_data = wdata;
+          write_strb = strb;
+        end
+      end
+
+      // A bank access waits for the pass and for every update in flight
+      if (bhr_bank_model::is_bank_access(addr, write)) begin
+        if (!bank_pending) begin
+          mismatch($sformatf(
+                   "bank window access %04h completed in cycle %0d %s",
+                   addr,
+                   cycle,
+                   in_pass(
+                       cycle
+                   ) ? "during an initialization pass" :
+                       "without a pending cycle after its selection"
+                   ));
+        end else begin
+          if (cycle - bank_pending_from > BANK_WAIT_MAX) begin
+            mismatch($sformatf(
+                     "bank window access %04h waited %0d cycles, limit %0d",
+                     addr,
+                     cycle - bank_pending_from,
+                     BANK_WAIT_MAX
+                     ));
+          end
+          if (in_flight(cycle)) begin
+            mismatch($sformatf("bank window access %04h completed with an update in flight", addr));
+          end
+        end
+        if (observer != null) observer.bank_access(bank_flight_seen, write);
+        bank_open  = 0;
+        bank_armed = 0;
+      end
+    endfunction
+
+    // Issue check of an output transfer's candidate
+    function void issue_check(bhr_model_check check);
+      bhr_model_sector sector = check.sector;
+      adapt_ctl_t ctl = sector.ctl;
+      int chosen = -1;
+      int pattern = 0;
+      issue_outcome_e outcome;
+
+      // Choose the first eligible bit of the beat
+      for (int lane = 0; lane < 2 && chosen < 0; lane++) begin
+        int k = 2 * check.beat + lane;
+        if (eligible(sector, k)) chosen = k;
+      end
+      if (chosen < 0) return;
+      for (int age = 0; age < 5; age++) begin
+        bit value = sector.training ? sector.cand_known[chosen-age] :
+            sector.expected.decision[chosen-age];
+        pattern |= int'(value) << age;
+      end
+
+      // Take the first rule that holds
+      if (in_pass(cycle) || bank_pending || head_ready()) begin
+        outcome = ISSUE_HOLD_SKIP;
+        hold_skip.add(cycle, 1);
+      end else if (last_issue[pattern] >= cycle - ADAPT_WB_LAT) begin
+        outcome = ISSUE_BUSY_SKIP;
+        skips[pattern].add(cycle, 1);
+      end else if (bank.dirty[pattern] &&
+                   (bank.owner_fw[pattern] || bank.owner_tag[pattern] != sector.tag)) begin
+        outcome = ISSUE_OWNER_SKIP;
+        owner_skip.add(cycle, 1);
+      end else begin
+        bhr_model_update update = new();
+        int source = bank.source_copy(pattern, 0, sector.tag);
+        outcome = ISSUE_UPDATE;
+        updates[pattern].add(cycle, 1);
+        update.issue_cycle = cycle;
+        update.pattern = pattern;
+        update.tag = sector.tag;
+        update.diverged = bhr_rls::update(
+            bank.entry_of(
+                source, pattern
+            ),
+            sector.cand_y[chosen],
+            sector.cand_y[chosen-1],
+            sector.cand_y[chosen-2],
+            ctl.forget_k,
+            ctl.p_limit,
+            ctl.var_floor,
+            ctl.var_ceil,
+            ctl.delta,
+            update.result
+        );
+        flight.push_back(update);
+        last_issue[pattern] = cycle;
+      end
+      issue_totals[outcome]++;
+      if (observer != null) observer.issue_outcome(outcome, pattern, sector.training);
+    endfunction
+
+    // Eligibility of bit k of a sector
+    function bit eligible(bhr_model_sector sector, int k);
+      adapt_ctl_t ctl = sector.ctl;
+      int count = sector.cand_erased.size();
+      if (k < 4 || k >= count) return 0;
+      if (sector.training ? !ctl.train_en : !ctl.dd_en) return 0;
+      if (!sector.training) begin
+        for (int age = 0; age < 5; age++) begin
+          if (sector.expected.app_magnitude[k-age] < ctl.threshold) return 0;
+        end
+      end
+      for (int j = k - 4 - ctl.margin; j <= k + ctl.margin; j++) begin
+        if (j >= 0 && j < count && sector.cand_erased[j]) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Everything that acts at the end of the cycle
+    function void end_cycle();
+      int discards = 0;
+      bit ready = head_ready();
+      bit pass_ends = pass_active && cycle == pass_last;
+
+      // Count the sector-owned dirty entries that the pass discards
+      if (pass_ends && !entry_unknown) discards = bank.sector_dirty_count();
+
+      // Issue checks of transfers two cycles back
+      while (checks.size() > 0 && checks[0].cycle <= cycle) begin
+        bhr_model_check check = checks.pop_front();
+        if (check.cycle == cycle) issue_check(check);
+      end
+
+      // Apply the head status once nothing is in flight
+      if (ready) begin
+        bhr_model_status head = statuses[0];
+        if (in_flight(cycle)) begin
+          if (!head.waited_flight) begin
+            head.waited_flight = 1;
+            status_totals[STATUS_WAITED_FLIGHT]++;
+            if (observer != null) observer.status_outcome(STATUS_WAITED_FLIGHT);
+          end
+        end else begin
+          status_outcome_e outcome;
+          void'(statuses.pop_front());
+          if (bank.apply_status(head.tag, head.pass)) begin
+            outcome = head.pass ? STATUS_PASSED : STATUS_FAILED;
+          end else begin
+            outcome = STATUS_DROPPED;
+            dropped.add(cycle, 1);
+          end
+          status_totals[outcome]++;
+          if (observer != null) observer.status_outcome(outcome);
+        end
+      end
+
+      // Write-backs
+      foreach (flight[index]) begin
+        bhr_model_update update = flight[index];
+        if (update.issue_cycle + ADAPT_WB_LAT != cycle) continue;
+        bank.sector_write(update.pattern, update.tag, update.result);
+        if (update.diverged) begin
+          diverge.add(cycle, 1);
+          error_bit[ERROR_DIVERGENCE].set(cycle);
+        end
+      end
+      while (flight.size() > 0 && flight[0].issue_cycle + ADAPT_FLIGHT <= cycle) begin
+        void'(flight.pop_front());
+      end
+
+      // APB write or command
+      if (write_due) begin
+        write_due = 0;
+        apb_write_act();
+      end
+
+      // End of the pass
+      if (pass_ends) begin
+        discard.add(cycle, discards);
+        bank.init_pass(pass_target, pass_var, pass_delta);
+        pass_ended = 1;
+        entry_unknown = 0;
+        if (pass_last == cycle) pass_active = 0;
+      end
+
+      // A bank access becomes pending after its first selected cycle outside a pass
+      if (bank_open && !bank_armed && !in_pass(cycle)) begin
+        bank_armed = 1;
+        bank_pending_from = cycle + 1;
+        bank_flight_seen = in_flight(cycle + 1);
+      end
+
+      // Sectors that have ended
+      while (live.size() > 0 && live[0].last_out_cycle >= 0 && live[0].end_cycle() < cycle) begin
+        void'(live.pop_front());
+      end
+    endfunction
+
+    // APB write acting at the end of its cycle
+    function void apb_write_act();
+      int pattern;
+      int field;
+      addr_class_e kind = bhr_bank_model::classify(write_addr, pattern, field);
+      int word = int'({write_addr[15:2], 2'b00});
+      case (kind)
+        ADDR_CONTROL: void'(bank.control(word, 1, write_data, write_strb));
+        ADDR_ERROR: begin
+          if (write_strb[0]) begin
+            for (int index = 0; index < 4; index++) begin
+              if (write_data[index]) error_bit[index].clear(cycle);
+            end
+          end
+        end
+        ADDR_CMD: begin
+          if (write_strb[0]) command(write_data);
+        end
+        ADDR_SHADOW: begin
+          if (bank.shadow_write(pattern, field, write_data, write_strb)) fw_took.add(cycle, 1);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Commands, in the listed order
+    function void command(logic [31:0] bits);
+      if (bits[CMD_INIT]) begin
+        pass_active = 1;
+        pass_first = cycle + 1;
+        pass_last = cycle + INIT_DRAIN + INIT_RESET_CYCLES;
+        pass_target = bank.pr_target;
+        pass_var = bank.init_var;
+        pass_delta = bank.init_delta;
+      end
+      bank.fw_command(bits);
+      if (bits[CMD_CLEAR_STATS]) begin
+        bit cleared = 0;
+        bit kept = 0;
+        foreach (all_counters[index]) begin
+          if (all_counters[index].events_in(cycle - COUNT_LAT, cycle - COUNT_LAT) > 0) cleared = 1;
+          if (all_counters[index].events_in(cycle - COUNT_LAT + 1, cycle) > 0) kept = 1;
+          all_counters[index].clear(cycle);
+        end
+        if (observer != null) observer.clear_meeting(cleared, kept);
+      end
     endfunction
 
   endclass

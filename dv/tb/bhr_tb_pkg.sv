@@ -27,7 +27,6 @@ package bhr_tb_pkg;
 
   // Checks of the testbench itself
   localparam int APB_WAIT_LIMIT = 400;
-  localparam int STATUS_STUCK_LIMIT = 16;
   localparam int QUIET_LAG = 64;
   localparam int REPORT_LIMIT = 20;
 
@@ -440,7 +439,7 @@ package bhr_tb_pkg;
   endclass
 
   // Port-level coverage
-  class bhr_coverage;
+  class bhr_coverage extends bhr_model_observer;
     int length_class;
     int erase_place;
     int stall_length;
@@ -471,6 +470,15 @@ package bhr_tb_pkg;
     int bank_during_updates;
     int clear_meetings[2];
     int quality_captures[2];
+
+    // Sampled values of the adaptation covergroups
+    issue_outcome_e issue_kind;
+    bit issue_training;
+    status_outcome_e status_kind;
+    bit bank_waited;
+    bit bank_write;
+    int clear_kind;
+    int quality_bits;
 
     covergroup sector_cg;
       option.per_instance = 1;
@@ -520,6 +528,7 @@ package bhr_tb_pkg;
         bins status = {ADDR_STATUS};
         bins error = {ADDR_ERROR};
         bins counter = {ADDR_COUNTER};
+        bins quality = {ADDR_QUALITY};
         bins shadow = {ADDR_SHADOW};
         bins active = {ADDR_ACTIVE};
         bins entry_state = {ADDR_ENTRY_STATE};
@@ -552,7 +561,64 @@ package bhr_tb_pkg;
       ahead_blocked_cross: cross ahead_cp, blocked_cp;
     endgroup
 
+    covergroup issue_cg;
+      option.per_instance = 1;
+      outcome_cp: coverpoint issue_kind {
+        bins issued = {ISSUE_UPDATE};
+        bins hold_skip = {ISSUE_HOLD_SKIP};
+        bins busy_skip = {ISSUE_BUSY_SKIP};
+        bins owner_skip = {ISSUE_OWNER_SKIP};
+      }
+      training_cp: coverpoint issue_training;
+      outcome_training_cross: cross outcome_cp, training_cp;
+    endgroup
+
+    covergroup status_cg;
+      option.per_instance = 1;
+      outcome_cp: coverpoint status_kind {
+        bins passed = {STATUS_PASSED};
+        bins failed = {STATUS_FAILED};
+        bins dropped = {STATUS_DROPPED};
+        bins waited_sector = {STATUS_WAITED_SECTOR};
+        bins waited_flight = {STATUS_WAITED_FLIGHT};
+      }
+    endgroup
+
+    covergroup divergence_cg;
+      option.per_instance = 1;
+      seen_cp: coverpoint divergence_reads {bins seen = {[1 : $]};}
+    endgroup
+
+    covergroup bank_access_cg;
+      option.per_instance = 1;
+      waited_cp: coverpoint bank_waited {bins idle = {0}; bins during_updates = {1};}
+      write_cp: coverpoint bank_write;
+      waited_write_cross: cross waited_cp, write_cp;
+    endgroup
+
+    covergroup clear_cg;
+      option.per_instance = 1;
+      meeting_cp: coverpoint clear_kind {
+        bins no_event = {0}; bins event_cleared = {1}; bins event_kept = {2}; bins both = {3};
+      }
+    endgroup
+
+    covergroup quality_cg;
+      option.per_instance = 1;
+      length_cp: coverpoint quality_bits {
+        bins under_window = {[2 : WIN_BITS - 1]};
+        bins windows = {[WIN_BITS : MAX_SECTOR_BITS - 1]};
+        bins full_length = {[MAX_SECTOR_BITS : $]};
+      }
+    endgroup
+
     function new();
+      issue_cg = new();
+      status_cg = new();
+      divergence_cg = new();
+      bank_access_cg = new();
+      clear_cg = new();
+      quality_cg = new();
       sector_cg = new();
       erase_cg = new();
       stall_cg = new();
@@ -626,7 +692,59 @@ package bhr_tb_pkg;
       buffer_cg.sample();
     endfunction
 
+    // Outcomes of the model
+    virtual function void issue_outcome(issue_outcome_e outcome, int pattern, bit training);
+      issue_kind = outcome;
+      issue_training = training;
+      issue_outcomes[int'(outcome)]++;
+      issue_cg.sample();
+    endfunction
+
+    virtual function void status_outcome(status_outcome_e outcome);
+      status_kind = outcome;
+      status_outcomes[int'(outcome)]++;
+      status_cg.sample();
+    endfunction
+
+    virtual function void bank_access(bit waited_for_updates, bit write);
+      bank_waited = waited_for_updates;
+      bank_write  = write;
+      if (waited_for_updates) bank_during_updates++;
+      bank_access_cg.sample();
+    endfunction
+
+    virtual function void clear_meeting(bit cleared, bit kept);
+      clear_kind = int'(cleared) + 2 * int'(kept);
+      if (cleared) clear_meetings[0]++;
+      if (kept) clear_meetings[1]++;
+      clear_cg.sample();
+    endfunction
+
+    virtual function void quality_capture(int bits);
+      quality_bits = bits;
+      quality_captures[(bits<WIN_BITS)?0 : 1]++;
+      quality_cg.sample();
+    endfunction
+
+    function void sample_divergence_read();
+      divergence_reads++;
+      divergence_cg.sample();
+    endfunction
+
     function void report();
+      $display(
+          "coverage: issue checks issued %0d, hold %0d, in flight %0d, owner %0d; bank accesses during updates %0d",
+          issue_outcomes[ISSUE_UPDATE], issue_outcomes[ISSUE_HOLD_SKIP],
+          issue_outcomes[ISSUE_BUSY_SKIP], issue_outcomes[ISSUE_OWNER_SKIP], bank_during_updates);
+      $display(
+          "coverage: statuses passed %0d, failed %0d, dropped %0d, waited for a sector %0d, waited for updates %0d",
+          status_outcomes[STATUS_PASSED], status_outcomes[STATUS_FAILED],
+          status_outcomes[STATUS_DROPPED], status_outcomes[STATUS_WAITED_SECTOR],
+          status_outcomes[STATUS_WAITED_FLIGHT]);
+      $display(
+          "coverage: divergence reads %0d; clears meeting an event cleared %0d, kept %0d; quality short %0d, long %0d",
+          divergence_reads, clear_meetings[0], clear_meetings[1], quality_captures[0],
+          quality_captures[1]);
       $display(
           "coverage: sectors one-beat %0d, under-window %0d, multiple %0d, short-last %0d, full %0d, over %0d",
           sectors_by_class[0], sectors_by_class[1], sectors_by_class[2], sectors_by_class[3],
@@ -647,28 +765,14 @@ package bhr_tb_pkg;
   endclass
 
   // Expected and observed traffic of one sector
-  class bhr_sector_record;
-    int id;
-    int tag;
-    bit training;
-    bhr_snapshot snap;
+  class bhr_sector_record extends bhr_model_sector;
     bhr_sector plan;
-    int y[$];
-    int apri[$];
-    bit erase[$];
-    longint accept_cycle[$];
-    bit complete;
-    bhr_detect_result expected;
     int beats_out;
     int beats_checked;
     logic [M_TDATA_W-1:0] out_data[$];
     logic [M_TUSER_W-1:0] out_user[$];
     bit out_last[$];
     longint out_cycle[$];
-
-    function int beats_in();
-      return accept_cycle.size();
-    endfunction
   endclass
 
   // Further checks of every output beat, attached by the testbench top
@@ -677,9 +781,39 @@ package bhr_tb_pkg;
     pure virtual function void report();
   endclass
 
-  // Scoreboard and port-event model
+  // Port events, logged in real time and replayed by the timeline
+  class bhr_port_event;
+    longint cycle;
+    bhr_sector_record record;
+    int beat;
+    bit first;
+    bit last;
+    bit write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] rdata;
+    logic [8:0] user;
+    logic [3:0] strb;
+    bit slverr;
+    int tag;
+    bit pass;
+  endclass
+
+  // Handshake levels from a cycle on
+  class bhr_level_event;
+    longint cycle;
+    bit s_ready;
+    bit status_ready;
+    bit status_valid;
+  endclass
+
+  // Scoreboard: compares the ports with the model. Port events are logged with their cycle,
+  // and the model's timeline replays them cycle by cycle behind real time. The timeline stops
+  // at an issue check whose sector has no detected results yet, because decisions and APP
+  // magnitudes exist only once the sector's last beat is in.
   class bhr_scoreboard;
     bhr_env env;
+    bhr_block_model block;
     bhr_bank_model model;
     bhr_coverage coverage;
     bhr_sector_record records[$];
@@ -698,13 +832,18 @@ package bhr_tb_pkg;
     int unsigned seed;
     bhr_beat_check beat_checks[$];
 
-    // Lagged registers and the initialization window
-    bhr_lagged_value framing_count;
-    bhr_lagged_value dropped_count;
-    longint status_accepts[$];
-    longint init_start;
-    bit init_open;
-    longint init_busy_cycle;
+    // Event logs and the timeline
+    bhr_port_event input_log[$];
+    bhr_port_event output_log[$];
+    bhr_port_event select_log[$];
+    bhr_port_event status_log[$];
+    bhr_port_event apb_log[$];
+    bhr_level_event level_log[$];
+    bhr_level_event levels;
+    bit status_refused;
+    longint timeline_cycle;
+    longint blocked_since;
+    longint release_cycle;
 
     // Results by the source's sector id, for comparisons between sectors
     int observed_log[int][$];
@@ -716,9 +855,9 @@ package bhr_tb_pkg;
     function new(bhr_env env, bhr_coverage coverage);
       this.env = env;
       this.coverage = coverage;
-      model = new();
-      framing_count = new();
-      dropped_count = new();
+      block = new();
+      block.observer = coverage;
+      model = block.bank;
       reset_model(0);
     endfunction
 
@@ -732,25 +871,26 @@ package bhr_tb_pkg;
     endfunction
 
     function void reset_model(longint cycle);
-      model.reset();
-      framing_count.reset(cycle, 0);
-      dropped_count.reset(cycle, 0);
-      status_accepts = {};
-      init_start = cycle;
-      init_open = 1;
-      init_busy_cycle = -1;
+      block.reset(cycle);
+      input_log = {};
+      output_log = {};
+      select_log = {};
+      status_log = {};
+      apb_log = {};
+      level_log = {};
+      levels = null;
+      status_refused = 0;
+      timeline_cycle = cycle - 1;
+      blocked_since = -1;
+      release_cycle = cycle;
     endfunction
 
-    function bit init_may_run(longint cycle);
-      return init_open && cycle <= init_start + INIT_PASS_CYCLES + 1;
-    endfunction
-
-    // Reset: check what arrived and drop the rest
+    // Reset: replay what happened before it, check what arrived and drop the rest
     function void on_reset(longint cycle);
+      advance(cycle - 1, 1);
+      report_unprocessed("at reset");
       foreach (records[index]) begin
         bhr_sector_record record = records[index];
-        if (!record.complete && record.plan != null && record.beats_in() > 0)
-          expect_from_plan(record);
         if (record.expected != null) compare_pending(record);
         else if (record.out_data.size() > 0) begin
           error($sformatf(
@@ -774,32 +914,45 @@ package bhr_tb_pkg;
       int y[$];
       int apri[$];
       bit erase[$];
+      bit known[$];
       for (int k = 0; k < record.plan.bits(); k++) begin
         y.push_back(record.plan.sample_of(k));
         apri.push_back(record.plan.apri_of(k));
         erase.push_back(record.plan.erase_of(k));
+        known.push_back(record.plan.tuser[k/2][2+k%2]);
       end
-      record.expected = bhr_detector::detect(record.snap, y, apri, erase);
+      record.set_expected(bhr_detector::detect(record.snap, y, apri, erase), y, erase, known);
+    endfunction
+
+    // Detect a sector once its last beat is in and the timeline has taken its snapshot
+    function void try_detect(bhr_sector_record record);
+      bit erased[$];
+      if (!record.complete || record.snap == null || record.expected != null) return;
+      record.set_expected(bhr_detector::detect(record.snap, record.y, record.apri, record.erase),
+                          record.y, record.erase, record.known);
+      bhr_detector::erased_bits(record.snap, record.y, record.erase, erased);
+      coverage.sample_sector(record.y.size(), erased, record.apri, record.y,
+                             record.snap.clip_erase);
+      compare_pending(record);
     endfunction
 
     // Input beat accepted
     function void input_beat(longint cycle, logic [S_TDATA_W-1:0] data, logic [S_TUSER_W-1:0] user,
                              bit last, bhr_sector plan);
       bhr_sector_record record = open_record;
+      bhr_port_event item = new();
       int index;
-      logic [2:0] framing = '0;
       if (record == null) begin
         record = new();
         record.id = next_id++;
         record.tag = int'(user[8:5]);
         record.training = user[4];
-        record.snap = model.snapshot();
         record.plan = plan;
         records.push_back(record);
         open_record = record;
+        item.first  = 1;
       end
       index = record.beats_in();
-      if (init_busy_cycle == cycle) error("input beat accepted while STATUS.INIT_BUSY reads 1");
 
       // Check the beat against the source's plan
       if (record.plan != null) begin
@@ -817,36 +970,30 @@ package bhr_tb_pkg;
         record.y.push_back(int'($signed(data[8*lane+:8])));
         record.apri.push_back(int'($signed(data[16+8*lane+:6])));
         record.erase.push_back(user[lane]);
+        record.known.push_back(user[2+lane]);
       end
       beats_in++;
 
-      // Framing events
-      if (int'(user[8:5]) != record.tag) framing[ERROR_TAG_CHANGE] = 1;
-      if (user[4] != record.training) framing[ERROR_TRAINING_CHANGE] = 1;
-      if (framing != 0) record_framing(cycle, framing);
-      if (index == MAX_SECTOR_BEATS) record_framing(cycle, 3'b100);
+      item.cycle  = cycle;
+      item.record = record;
+      item.beat   = index;
+      item.data   = data;
+      item.user   = user;
+      item.last   = last;
+      input_log.push_back(item);
 
       if (last) begin
-        bit erased[$];
         record.complete = 1;
         open_record = null;
-        record.expected = bhr_detector::detect(record.snap, record.y, record.apri, record.erase);
-        bhr_detector::erased_bits(record.snap, record.y, record.erase, erased);
-        coverage.sample_sector(record.y.size(), erased, record.apri, record.y,
-                               record.snap.clip_erase);
-        compare_pending(record);
+        try_detect(record);
       end
-    endfunction
-
-    function void record_framing(longint cycle, logic [2:0] bits);
-      model.framing_event(bits);
-      framing_count.update(cycle, model.framing_count);
     endfunction
 
     // Output beat transferred
     function void output_beat(longint cycle, logic [M_TDATA_W-1:0] data, logic [M_TUSER_W-1:0] user,
                               bit last);
       bhr_sector_record record = null;
+      bhr_port_event item = new();
       beats_out++;
       foreach (records[index]) begin
         if (!records[index].complete || records[index].beats_out < records[index].beats_in()) begin
@@ -875,6 +1022,13 @@ package bhr_tb_pkg;
       record.out_last.push_back(last);
       record.out_cycle.push_back(cycle);
       record.beats_out++;
+
+      item.cycle  = cycle;
+      item.record = record;
+      item.beat   = record.beats_out - 1;
+      item.last   = record.complete && item.beat == record.beats_in() - 1;
+      output_log.push_back(item);
+
       foreach (beat_checks[index]) beat_checks[index].output_beat(record, record.beats_out - 1);
       if (record.expected != null) compare_pending(record);
     endfunction
@@ -987,13 +1141,19 @@ package bhr_tb_pkg;
 
     // Model state at the present, for the tests' helpers
     function bit model_quiet();
-      return 1;
+      return timeline_cycle == env.cycle && block.quiet() && input_log.size() == 0 &&
+          output_log.size() == 0 && status_log.size() == 0 && apb_log.size() == 0;
     endfunction
 
+    // Value of a read completing in the cycle after the timeline's last
     function logic [31:0] expected_register(int addr);
       logic [31:0] rdata;
+      logic [31:0] free;
       bit slverr;
-      model.apb(0, 16'(addr), '0, '0, rdata, slverr);
+      longint saved = block.cycle;
+      block.cycle = timeline_cycle + 1;
+      block.read_register(16'(addr), rdata, free, slverr);
+      block.cycle = saved;
       return rdata;
     endfunction
 
@@ -1005,122 +1165,191 @@ package bhr_tb_pkg;
       return count;
     endfunction
 
+    // APB transfer selected for the first time
+    function void apb_select(longint cycle, logic [15:0] addr, bit write);
+      bhr_port_event item = new();
+      item.cycle = cycle;
+      item.addr  = addr;
+      item.write = write;
+      select_log.push_back(item);
+    endfunction
+
     // APB transfer completed
     function void apb_complete(longint cycle, bit write, logic [15:0] addr, logic [31:0] wdata,
                                logic [3:0] strb, logic [31:0] rdata, bit slverr);
       int pattern;
       int field;
+      bhr_port_event item = new();
       addr_class_e kind = bhr_bank_model::classify(addr, pattern, field);
-      logic [31:0] expected_data;
-      bit expected_error;
       coverage.sample_apb(kind, write, slverr);
-
-      model.apb(write, addr, wdata, strb, expected_data, expected_error);
-      if (slverr != expected_error) begin
-        error($sformatf(
-              "APB %s %04h: expected PSLVERR %0d, seen %0d",
-              write ? "write" : "read",
-              addr,
-              expected_error,
-              slverr
-              ));
-      end
-      if (write) begin
-        if (kind == ADDR_CMD && !expected_error && strb[0] && wdata[CMD_INIT]) begin
-          init_start = cycle;
-          init_open  = 1;
-        end
-        return;
-      end
-
-      case (kind)
-        ADDR_STATUS: check_status(cycle, rdata);
-        ADDR_ERROR: begin
-          // Framing events may reach ERROR a few cycles late, but a clear acts at once
-          if (cycle - framing_count.last_change() > QUIET_LAG) begin
-            if (rdata != expected_data) begin
-              error($sformatf("ERROR reads %08h, model %08h", rdata, expected_data));
-            end
-          end else if ((rdata & ~expected_data) != 0) begin
-            error($sformatf(
-                  "ERROR reads %08h, model %08h with framing events pending", rdata, expected_data
-                  ));
-          end
-        end
-        ADDR_COUNTER: begin
-          if (int'({addr[15:2], 2'b00}) == REG_FRAMING_COUNT) begin
-            if (!framing_count.allows(cycle, rdata, QUIET_LAG)) begin
-              error($sformatf("FRAMING_COUNT reads %0d, model %0d", rdata, expected_data));
-            end
-          end else if (int'({addr[15:2], 2'b00}) == REG_DROPPED_COUNT) begin
-            if (!dropped_count.allows(cycle, rdata, STATUS_APPLY_CYCLES + 1)) begin
-              error($sformatf("DROPPED_STATUS_COUNT reads %0d, model %0d", rdata, expected_data));
-            end
-          end else if (rdata != expected_data) begin
-            error($sformatf("FW_TOOK_COUNT reads %0d, model %0d", rdata, expected_data));
-          end
-        end
-        ADDR_ENTRY_STATE: begin
-          if (init_may_run(cycle)) begin
-            if (rdata[31:7] != 0) error($sformatf("ENTRY_STATE[%0d] reads %08h", pattern, rdata));
-          end else if ({rdata[31:7], rdata[2:0]} != {expected_data[31:7], expected_data[2:0]} ||
-                       (!rdata[2] && rdata[6:3] != expected_data[6:3])) begin
-            error($sformatf("ENTRY_STATE[%0d] reads %08h, model %08h", pattern, rdata, expected_data
-                  ));
-          end
-        end
-        default: begin
-          if (rdata != expected_data) begin
-            error($sformatf(
-                  "APB read %04h (%s): expected %08h, seen %08h",
-                  addr,
-                  kind.name(),
-                  expected_data,
-                  rdata
-                  ));
-          end
-        end
-      endcase
-    endfunction
-
-    // STATUS depends on internal timing, so it is checked against bounds
-    function void check_status(longint cycle, logic [31:0] value);
-      int recent = 0;
-      foreach (status_accepts[index]) begin
-        if (status_accepts[index] >= cycle - STATUS_APPLY_CYCLES - 2) recent++;
-      end
-      if (value[31:4] != 0) error($sformatf("STATUS reads %08h: reserved bits set", value));
-      if (value[3:1] > STATUS_DEPTH) error($sformatf("STATUS_LEVEL reads %0d", value[3:1]));
-      if (int'(value[3:1]) > recent) begin
-        error($sformatf(
-              "STATUS_LEVEL reads %0d with %0d statuses accepted in the last %0d cycles",
-              value[3:1],
-              recent,
-              STATUS_APPLY_CYCLES + 2
-              ));
-      end
-      if (value[0]) begin
-        init_busy_cycle = cycle;
-        if (!init_may_run(cycle)) begin
-          error($sformatf(
-                "STATUS.INIT_BUSY reads 1 %0d cycles after the pass started", cycle - init_start));
-        end
-      end else if (init_open && cycle > init_start + 1) begin
-        init_open = 0;
-      end
+      item.cycle  = cycle;
+      item.write  = write;
+      item.addr   = addr;
+      item.data   = wdata;
+      item.strb   = strb;
+      item.rdata  = rdata;
+      item.slverr = slverr;
+      apb_log.push_back(item);
     endfunction
 
     // Status accepted
     function void status_accept(longint cycle, int tag, bit pass);
+      bhr_port_event item = new();
       statuses++;
-      if (init_busy_cycle == cycle) error("status accepted while STATUS.INIT_BUSY reads 1");
-      status_accepts.push_back(cycle);
-      while (status_accepts.size() > 0 && status_accepts[0] < cycle - 64) begin
-        void'(status_accepts.pop_front());
+      item.cycle = cycle;
+      item.tag   = tag;
+      item.pass  = pass;
+      status_log.push_back(item);
+    endfunction
+
+    // Handshake levels of this cycle, kept when they change
+    function void ready_levels(longint cycle, bit s_ready, bit status_ready, bit status_valid);
+      bhr_level_event last_level = (level_log.size() > 0) ? level_log[$] : levels;
+      bhr_level_event item;
+      if (last_level != null && last_level.s_ready == s_ready &&
+          last_level.status_ready == status_ready && last_level.status_valid == status_valid) begin
+        return;
       end
-      model.accept_status(tag, pass);
-      model.apply_status();
-      dropped_count.update(cycle, model.dropped_count);
+      item = new();
+      item.cycle = cycle;
+      item.s_ready = s_ready;
+      item.status_ready = status_ready;
+      item.status_valid = status_valid;
+      level_log.push_back(item);
+    endfunction
+
+    // Replay the logs up to a cycle, as far as the sectors' results allow. At a reset, a
+    // sector cut short takes its results from the source's plan.
+    function void advance(longint now, bit resetting = 0);
+      while (timeline_cycle < now) begin
+        longint cycle = timeline_cycle + 1;
+        if (!block.checks_ready(cycle)) begin
+          bhr_model_check   check = block.first_blocked(cycle);
+          bhr_sector_record record;
+          if (!$cast(record, check.sector) || !resetting || record.plan == null) begin
+            if (blocked_since < 0) blocked_since = cycle;
+            return;
+          end
+          expect_from_plan(record);
+        end
+        blocked_since = -1;
+        replay(cycle);
+        timeline_cycle = cycle;
+      end
+    endfunction
+
+    // One cycle of the timeline
+    function void replay(longint cycle);
+      block.begin_cycle(cycle);
+
+      // Handshake levels
+      while (level_log.size() > 0 && level_log[0].cycle <= cycle) levels = level_log.pop_front();
+      if (levels != null && cycle >= release_cycle) begin
+        block.ready_levels(levels.s_ready, levels.status_ready);
+        if (levels.status_valid && !levels.status_ready) begin
+          if (!status_refused && block.status_level() == STATUS_QUEUE_DEPTH) begin
+            coverage.status_full_seen++;
+          end
+          status_refused = 1;
+        end else begin
+          status_refused = 0;
+        end
+      end
+
+      // Port events of the cycle, in the order the model takes them
+      if (input_log.size() > 0 && input_log[0].cycle == cycle) begin
+        bhr_port_event item = input_log.pop_front();
+        block.input_beat(item.record, item.beat, item.data, item.user, item.first);
+        if (item.first) try_detect(item.record);
+      end
+      if (output_log.size() > 0 && output_log[0].cycle == cycle) begin
+        bhr_port_event item = output_log.pop_front();
+        block.output_transfer(item.record, item.beat, item.last);
+      end
+      if (select_log.size() > 0 && select_log[0].cycle == cycle) begin
+        bhr_port_event item = select_log.pop_front();
+        block.apb_select(item.addr, item.write);
+      end
+      if (status_log.size() > 0 && status_log[0].cycle == cycle) begin
+        bhr_port_event item = status_log.pop_front();
+        block.status_accept(item.tag, item.pass);
+      end
+      if (apb_log.size() > 0 && apb_log[0].cycle == cycle) begin
+        compare_apb(apb_log.pop_front());
+      end
+      block.end_cycle();
+
+      // The model's own checks
+      while (block.messages.size() > 0) error(block.messages.pop_front());
+    endfunction
+
+    // Read data and error of an APB completion
+    function void compare_apb(bhr_port_event item);
+      logic [31:0] expected_data;
+      logic [31:0] free;
+      bit expected_error;
+      int pattern;
+      int field;
+      addr_class_e kind = bhr_bank_model::classify(item.addr, pattern, field);
+      block.apb_complete(item.write, item.addr, item.data, item.strb, expected_data, free,
+                         expected_error);
+      if (item.slverr != expected_error) begin
+        error($sformatf(
+              "APB %s %04h in cycle %0d: expected PSLVERR %0d, seen %0d",
+              item.write ? "write" : "read",
+              item.addr,
+              item.cycle,
+              expected_error,
+              item.slverr
+              ));
+      end
+      if (item.write) return;
+      if ((item.rdata & ~free) != (expected_data & ~free)) begin
+        error($sformatf(
+              "APB read %04h (%s) in cycle %0d: expected %08h, seen %08h%s",
+              item.addr,
+              kind.name(),
+              item.cycle,
+              expected_data,
+              item.rdata,
+              (free != 0) ? $sformatf(
+                  " (bits %08h free)", free
+              ) : ""
+              ));
+      end else if (int'({item.addr[15:2], 2'b00}) == REG_DIVERGE_COUNT && item.rdata != 0) begin
+        coverage.sample_divergence_read();
+      end
+    endfunction
+
+    // Events the timeline never reached
+    function void report_unprocessed(string when);
+      int left = input_log.size() + output_log.size() + status_log.size() + apb_log.size() +
+          select_log.size();
+      if (left == 0) return;
+      error($sformatf(
+            "%s: %0d port events never replayed by the model, timeline at cycle %0d (blocked since %0d)",
+            when,
+            left,
+            timeline_cycle,
+            blocked_since
+            ));
+      input_log  = {};
+      output_log = {};
+      select_log = {};
+      status_log = {};
+      apb_log    = {};
+    endfunction
+
+    // End of the test: replay everything and report what is left
+    function void finish_timeline();
+      bhr_model_check check;
+      advance(env.cycle);
+      check = block.first_blocked(env.cycle + ADAPT_ISSUE_LAT);
+      if (check != null) begin
+        error($sformatf(
+              "sector %0d beat %0d: issue check never decided", check.sector.id, check.beat));
+      end
+      report_unprocessed("end of test");
     endfunction
   endclass
 
@@ -1438,8 +1667,8 @@ package bhr_tb_pkg;
 
     // Protocol state
     bit apb_setup_seen;
+    bit apb_selected;
     int apb_wait;
-    int status_wait;
     int stall_run;
     int stall_phase;
     bit held_valid;
@@ -1505,6 +1734,7 @@ package bhr_tb_pkg;
         guard_left = RESET_GUARD_CYCLES;
         held_valid = 0;
         apb_setup_seen = 0;
+        apb_selected = 0;
         stall_run = 0;
         return;
       end
@@ -1534,7 +1764,11 @@ package bhr_tb_pkg;
 
       check_output_rules(cycle);
       check_apb_rules(cycle);
-      check_status_rules(cycle);
+      scoreboard.ready_levels(cycle, vif.s_axis_tready, vif.status_ready, vif.status_valid);
+      if (vif.psel && !apb_selected) begin
+        scoreboard.apb_select(cycle, vif.paddr, vif.pwrite);
+        apb_selected = 1;
+      end
 
       // Input first, with the snapshot taken before this cycle's APB effects
       if (s_fire) begin
@@ -1557,6 +1791,7 @@ package bhr_tb_pkg;
       if (apb_fire) begin
         scoreboard.apb_complete(cycle, vif.pwrite, vif.paddr, vif.pwdata, vif.pstrb, vif.prdata,
                                 vif.pslverr);
+        apb_selected = 0;
       end
       if (status_fire) begin
         scoreboard.status_accept(cycle, int'(vif.status_tag), vif.status_pass);
@@ -1579,6 +1814,9 @@ package bhr_tb_pkg;
       if (cycle % 256 == 0) begin
         coverage.sample_buffers((scoreboard.beats_in - scoreboard.beats_out) / WIN_BEATS, 0);
       end
+
+      // Let the model catch up with this cycle
+      scoreboard.advance(cycle);
     endfunction
 
     // Output payload held while stalled, and stall lengths
@@ -1647,21 +1885,6 @@ package bhr_tb_pkg;
       apb_setup_seen = vif.psel && !vif.penable;
     endfunction
 
-    // A full queue drains within the apply time, so ready may not stay low for long
-    function void check_status_rules(longint cycle);
-      if (vif.status_valid && !vif.status_ready) begin
-        status_wait++;
-        if (status_wait == 1 && !scoreboard.init_may_run(cycle)) coverage.status_full_seen++;
-        if (status_wait > STATUS_STUCK_LIMIT && !scoreboard.init_may_run(cycle)) begin
-          scoreboard.error(
-              $sformatf(
-              "status_ready low for %0d cycles outside reset and initialization", status_wait));
-          status_wait = 0;
-        end
-      end else begin
-        status_wait = 0;
-      end
-    endfunction
   endclass
 
   // Everything a test drives and checks
@@ -1890,6 +2113,7 @@ package bhr_tb_pkg;
     endtask
 
     function void finish();
+      env.scoreboard.finish_timeline();
       $display(
           "summary: %0d sectors checked, %0d beats in, %0d beats out, %0d statuses, %0d cycles",
           env.scoreboard.sectors_done, env.scoreboard.beats_in, env.scoreboard.beats_out,
