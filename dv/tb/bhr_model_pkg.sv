@@ -1824,6 +1824,11 @@ package bhr_model_pkg;
         bank_flight_seen = in_flight(cycle + 1);
       end
 
+      // Quality figures that reads see from the next cycle
+      while (quality_due.size() > 0 && quality_due[0].visible_from <= cycle + 1) begin
+        quality_shown = quality_due.pop_front();
+      end
+
       // Sectors that have ended
       while (live.size() > 0 && live[0].last_out_cycle >= 0 && live[0].end_cycle() < cycle) begin
         void'(live.pop_front());

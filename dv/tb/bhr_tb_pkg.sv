@@ -842,6 +842,7 @@ package bhr_tb_pkg;
     bhr_level_event levels;
     bit status_refused;
     longint timeline_cycle;
+    longint observed_cycle;
     longint blocked_since;
     longint release_cycle;
 
@@ -1141,7 +1142,7 @@ package bhr_tb_pkg;
 
     // Model state at the present, for the tests' helpers
     function bit model_quiet();
-      return timeline_cycle == env.cycle && block.quiet() && input_log.size() == 0 &&
+      return timeline_cycle == observed_cycle && block.quiet() && input_log.size() == 0 &&
           output_log.size() == 0 && status_log.size() == 0 && apb_log.size() == 0;
     endfunction
 
@@ -1221,6 +1222,7 @@ package bhr_tb_pkg;
     // Replay the logs up to a cycle, as far as the sectors' results allow. At a reset, a
     // sector cut short takes its results from the source's plan.
     function void advance(longint now, bit resetting = 0);
+      observed_cycle = now;
       while (timeline_cycle < now) begin
         longint cycle = timeline_cycle + 1;
         if (!block.checks_ready(cycle)) begin
@@ -2311,9 +2313,8 @@ package bhr_tb_pkg;
       read_only(REG_CMD);
       read_only(REG_STATUS);
       read_only(REG_ERROR);
-      read_only(REG_FRAMING_COUNT);
-      read_only(REG_DROPPED_COUNT);
-      read_only(REG_FW_TOOK_COUNT);
+      for (int addr = REG_ADAPT_CTRL; addr <= REG_QUALITY_CTRL; addr += 4) read_only(addr);
+      read_statistics();
       read_bank();
 
       // Nothing may leave after the last expected beat
