@@ -15,20 +15,29 @@ The testbench top (``tb_top``) holds the clock, the block, a port bundle and a b
    * - Package
      - Contents
    * - ``bhr_model_pkg``
-     - The bank with both copies, select, dirty and owner bits, the coefficient conversion (its RECIP, LN and KLN2 tables are computed from their formulas), commands, the initialization pass, the status queue, the registers with their PRDATA and PSLVERR, the windowed max-log-MAP detector and the distance of every bit to the next erasure (``erasure_gaps``). The detector functions (``step_gammas``, ``forward_step``, ``backward_step``, ``app_of``, ``detect``) are public, so that the unit testbenches of the BMU and the lane can call them.
+     - The transaction model. ``bhr_bank_model`` holds the registers and both copies of the bank with select, dirty and owner bits, and the coefficient conversion (its RECIP, LN and KLN2 tables are computed from their formulas). ``bhr_detector`` is the windowed max-log-MAP with the distance of every bit to the next erasure (``erasure_gaps``). ``bhr_rls::update`` is the RLS arithmetic of *Interface specification*, section *RLS arithmetic*, on 64-bit integers. ``bhr_block_model`` is the cycle engine: initialization passes, the status queue with its waits, issue checks, updates in flight and their write-backs, bank window accesses, lagged statistics counters (``bhr_counter``), sticky ``ERROR`` bits and the quality figures. The detector and RLS functions are static, so that unit testbenches can call them.
    * - ``bhr_tb_pkg``
-     - The sector transaction, an AXI4-Stream source with random gaps, a sink with random and long stalls, the status and APB drivers, the port monitor, the scoreboard, the covergroups and the test classes.
+     - The sector transaction, an AXI4-Stream source with random gaps, a sink with random and long stalls, the status and APB drivers, the port monitor, the scoreboard with its event log and timeline, the covergroups and the test classes.
    * - ``bhr_cand_pkg``
      - The candidate record checker. The scoreboard hands it every output transfer with its sector and beat, and it compares the record taken in that cycle once the sector's expected values exist.
 
-Drivers change their signals on the falling clock edge. The monitor samples every port one time unit before the rising edge and hands the scoreboard the transfers of each cycle in this order:
+Drivers change their signals on the falling clock edge. The monitor samples every port one time unit before the rising edge and logs, with its cycle, every input beat, output transfer, accepted status, APB selection and completion, and every change of ``s_axis_tready_o``, ``status_ready_o`` and ``status_valid_i``. LLRs, tags and ``tlast`` are compared as soon as the sector's expected values exist. Everything else is compared by the timeline.
 
-#. an input beat, where a first beat takes its snapshot of the bank and of ``CTRL.CLIP_ERASE``, ``LLR_SCALE.SA`` and ``LLR_SCALE.SO`` before anything else in the cycle;
-#. an APB completion, whose read data and error are compared and whose write or command then acts on the model;
-#. an accepted status;
-#. an output beat, which is compared with the model's LLRs for that beat, with the sector's tag and with ``tlast``.
+Model timeline
+~~~~~~~~~~~~~~
 
-A sector's expected LLRs are computed when its last beat is accepted. Output beats that leave earlier are held and compared then. A reset ends every sector in flight. Beats that left before the reset are still compared, using the source's plan of the cut sector, and no later beat may belong to it.
+Adaptation makes the bank depend on the decisions and APP magnitudes of every sector, and those are known only when the sector's last beat has been accepted and the model has detected it. Output beats of a long sector leave well before that, and each of them decides an issue check two cycles later. The scoreboard therefore replays the log cycle by cycle behind real time. The timeline stops before the first cycle that holds an issue check whose sector has no results yet, and catches up when that sector's last beat arrives. A sector's snapshot is taken when the timeline reaches its first beat. This is always possible before the sector's last beat, because only transfers of earlier, complete sectors come before it.
+
+The engine takes the events of one cycle in this order, and every read sees the state at the start of the cycle:
+
+#. the input beat, where a first beat takes the sector's snapshot (active coefficients, ``CTRL.CLIP_ERASE``, ``LLR_SCALE.SA`` and ``LLR_SCALE.SO``) and the beat adds its framing, erasure and clip events;
+#. the output transfer, where a first transfer captures the sector's adaptation and quality controls, the transfer schedules its issue check for two cycles later, and a last transfer counts the sector, sets its end and captures its quality figures;
+#. the first selected cycle of an APB transfer, which opens a bank window access;
+#. the accepted status, which notes the sectors of its tag that it must wait for;
+#. the APB completion, whose read data and error are compared;
+#. the end of the cycle: the issue check due, the application of the head status, write-backs, the APB write or command, the end of an initialization pass, and the start of a bank window access's pending cycles.
+
+At a reset the timeline replays everything before it. A sector cut short by the reset takes its expected values, and the bits its candidates use, from the source's plan. At the end of a test the timeline replays up to the last cycle, and an event it never reached, or an issue check it could not decide, fails the test.
 
 Checks
 ------
@@ -50,15 +59,21 @@ Every test checks the following, and prints ``TEST FAILED`` if any of them fails
    * - Reset
      - While ``rst_ni`` is low and in the two cycles after it rises, ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low and ``m_axis_tvalid_o`` is low.
    * - APB
-     - PRDATA and PSLVERR of every completion equal the model. A register access, an access to fields 9 to 15 and a write to the active window complete in their first access cycle, and a bank window access waits at most 400 cycles.
+     - PRDATA and PSLVERR of every completion equal the model in the cycle it completes, for every register, counter, window field and entry state. A register access, an access to fields 9 to 15 and a write to the active window complete in their first access cycle.
+   * - Bank window accesses
+     - An access never completes during an initialization pass or with an update in flight, and it completes at most 46 cycles (``ADAPT_FLIGHT`` plus ten) after its first pending cycle.
    * - Initialization
-     - ``STATUS.INIT_BUSY`` reads 0 within 200 cycles of the pass start. No beat and no status is accepted in a cycle in which ``STATUS`` reads busy.
+     - ``STATUS.INIT_BUSY`` reads 1 in exactly the cycles of each pass. ``s_axis_tready_o`` is low in every cycle of a pass, so no beat is accepted then.
    * - Status queue
-     - ``status_ready_o`` is never low for more than 16 cycles outside reset and a pass. ``DROPPED_STATUS_COUNT`` counts every status accepted seven or more cycles before the read and none accepted in the cycle of the read, and ``STATUS_LEVEL`` never exceeds the statuses accepted in the last eight cycles.
-   * - Framing
-     - ``ERROR`` and ``FRAMING_COUNT`` equal the model once 64 cycles have passed since the last framing event. Closer to an event, ``ERROR`` may lack the new bits and ``FRAMING_COUNT`` may hold a value from the last 64 cycles.
+     - ``status_ready_o`` is high exactly when no pass runs and fewer than four statuses are queued. ``STATUS_LEVEL`` equals the statuses queued at the start of the read's cycle.
+   * - Statistics
+     - Every counter read equals the events of the model from the last ``CMD.CLEAR_STATS`` window up to four cycles before the read.
+   * - ``ERROR``
+     - A bit reads 1 when an event set it four or more cycles before the read and no clear could have removed it, and 0 when no event could have set it. Reads in between are not judged.
+   * - ``STATUS`` and ``QUALITY``
+     - ``INIT_DONE``, ``BUSY`` and the three quality registers equal the model in the cycle of the read.
    * - End of test
-     - Every expected beat arrived, no beat arrived in the 200 quiet cycles after the last one, and every register, window field and entry state read at the end equals the model.
+     - Every expected beat arrived, no beat arrived in the 200 quiet cycles after the last one, every register, counter, window field and entry state read at the end equals the model, and the timeline replayed every event.
    * - Watchdog
      - A test still running at its cycle limit fails.
 
@@ -70,6 +85,34 @@ Running the tests
 Each entry passes ``+TEST`` (the test class) and ``+SEED`` (the seed of every random choice). You can also pass ``+SECTORS`` and ``+STALLS`` to change the size of the tests that take them, and ``+MAX_CYCLES`` to change the watchdog. To repeat a failure, run the same test and seed.
 
 A test prints each phase and, every ten sectors, the sectors, beats and mismatches so far. A mismatch is printed with the test, the seed, the cycle, the sector, the beat and the bits, and the expected and seen values. The first 20 are printed and the rest are counted. The last lines give a summary, the cover counts, the candidate records checked and the verdict.
+
+Writing a test
+~~~~~~~~~~~~~~
+
+A test class extends ``bhr_test`` and fills in ``body()``. The base class resets the block, runs the body, drains the traffic, reads every register at a quiet point and prints the verdict. Every APB access a test makes is compared by the scoreboard, so a test only drives traffic and, where a corner must be reached, calls ``require()``. These helpers serve adaptation tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Helper
+     - Action
+   * - ``enable_adaptation(train_en, dd_en, forget_k, threshold, margin)``, ``disable_adaptation()``
+     - Write ``ADAPT_CTRL``
+   * - ``set_divergence_limits(p_limit, var_floor, var_ceil)``, ``set_low_thresh(threshold)``
+     - Write ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL`` and ``QUALITY_CTRL``
+   * - ``env.adapt_sector(beats, tag, training, ...)``, ``env.set_tag(sector, tag, training)``, ``env.fill_known(sector, value)``, ``env.erase_bits(sector, first, count)``
+     - Build a sector with one tag and training flag, set every known bit, or erase a run of bits
+   * - ``send_status(tag, pass, gap)``, ``wait_statuses()``
+     - Queue a decoder status after a gap of idle cycles, and wait until every queued status has been accepted
+   * - ``read_entry(pattern, active, values)``, ``read_entry_state(pattern, value)``, ``read_statistics()``, ``clear_stats()``
+     - Read a whole entry through either window, an entry state, or every counter and quality register, and issue ``CMD.CLEAR_STATS``
+   * - ``wait_quiet()``
+     - Wait until the drivers are idle, every beat is out, the timeline has caught up, no pass runs, nothing is in flight, no status is queued, and the lags of the counters, ``ERROR`` and the quality figures have passed
+   * - ``expected_register(addr)``
+     - The model's value of any register for a read in the next cycle, valid once ``wait_quiet()`` has returned
+   * - ``env.coverage.issue_outcomes``, ``status_outcomes``, ``divergence_reads``, ``bank_during_updates``, ``clear_meetings``, ``quality_captures``
+     - Counts of the adaptation cover points, indexed by ``issue_outcome_e`` and ``status_outcome_e``, for ``require()``
 
 Tests
 -----
@@ -231,6 +274,18 @@ The covergroups are in ``bhr_coverage``. ``make coverage`` reads them from the V
      - A first beat accepted in the cycle a register write, a command or a bank write completes
    * - Buffers ahead
      - Windows accepted but not yet sent (input beats less output beats) when a long output stall has held the input for 64 cycles, which is how the lanes' full buffers show at the ports
+   * - Issue outcome
+     - Issued, skipped for a hold (pass, bank window access or ready status), skipped for an update of the pattern in flight, skipped for another owner, each crossed with training and decision-directed sectors
+   * - Status outcome
+     - Applied as a pass, applied as a fail, dropped, waited for a sector of its tag, waited for updates in flight
+   * - Divergence
+     - A read of ``DIVERGE_COUNT`` that returns a count above zero and equals the model
+   * - Bank window access
+     - An access that became pending with or without updates in flight, crossed with read and write
+   * - Clear meeting an event
+     - ``CMD.CLEAR_STATS`` with no counter event near it, with an event four cycles before it (cleared), with an event in the last four cycles (kept), or both
+   * - Quality capture
+     - A sector under 64 bits, a sector of 64 to 40,959 bits, a sector of 40,960 bits or more
 
 Coverage
 --------
@@ -412,15 +467,18 @@ Interpretations
 Where *Interface specification* leaves a value open, the model takes the reading below and the tests avoid depending on it where they can.
 
 * Register bits outside the listed fields read 0 and ignore writes.
-* The owner tag of ``ENTRY_STATE`` is not compared while the owner is firmware.
-* A beat whose tag and training flag both change increments ``FRAMING_COUNT`` once. No test combines this with the over-length beat.
+* The pass after reset holds ``STATUS.INIT_BUSY`` from the first cycle in which the block can accept a transfer (the third cycle after ``rst_ni`` rises) for 66 cycles. Until that pass ends, bits 6:0 of ``ENTRY_STATE`` are not compared, and the pass discards nothing.
+* A commanded pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in the cycle after the command, so it takes the values written up to the command.
+* ``CMD.INIT`` completing in the last cycle of a pass lets that pass end as usual and starts a new one from the next cycle.
+* A bank window access is a read or write of fields 0 to 8 through the shadow window, or a read of fields 0 to 8 through the active window. Writes to the active window and accesses to fields 9 to 15 complete at once with an error and are never pending.
+* ``status_ready_o`` is high whenever no pass runs and fewer than four statuses are queued at the start of the cycle. A status applied in a cycle frees its place from the next cycle, and ``STATUS_LEVEL`` counts it in the cycle of its application.
+* An ``ERROR`` event shows in reads from one to four cycles after it. A clear removes a set that happened before the clear's cycle.
+* The quality figures count the sector's bits as the ports carry them, so a sector of N bits gives ``QUALITY_BITS`` = N up to 2^20 - 1.
 
 Not yet covered
 ---------------
 
-Adaptation is not part of *Interface specification*, so no sector ever owns an entry. Every status is dropped, and pass and fail statuses, ``FW_TOOK_COUNT`` and sector ownership in ``ENTRY_STATE`` are checked only in that state. A full status queue is counted when it happens but cannot be forced from the ports, because the specification bounds only the time a status takes to apply.
-
-Two cases wait for adaptation and are planned for it. ``fail_before_sector_end`` reports a fail for a sector while half of it is still to be output, lets the adaptation pipeline drain during an output pause, and checks that no entry is dirty for that tag afterwards and that reusing the tag commits nothing of the failed sector. ``bank_rmw_status`` applies a pass for the tag that owns an entry in every cycle of a firmware field write to the same entry, and checks that the active copy never holds firmware data before ``CMD.FW_COMMIT``.
+A full status queue can be forced from the ports only by statuses that wait for a sector of their tag, so it is counted when it happens and required only by the tests that build that case.
 
 Accuracy measurement
 --------------------
