@@ -1346,8 +1346,13 @@ package bhr_model_pkg;
       return 0;
     endfunction
 
+    // Statuses queued at the start of the cycle
     function int status_level();
-      return statuses.size();
+      int level = 0;
+      foreach (statuses[index]) begin
+        if (statuses[index].accept_cycle < cycle) level++;
+      end
+      return level;
     endfunction
 
     // Nothing left that could change state without a port event
