@@ -350,7 +350,7 @@ An initialization pass runs after every reset and on ``CMD.INIT``. It loads both
 * M0 = (g0 a[k] + g1 a[k-1] + g2 a[k-2]) * 2^14 for the bits p[0], p[1], p[2], and likewise M1 from p[1], p[2], p[3] and M2 from p[2], p[3], p[4], with g from ``PR_TARGET``;
 * T1 = T2 = 0, VAR = ``INIT_VAR``, P11 = P22 = ``INIT_DELTA``, P12 = 0.
 
-The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle, so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
+The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle (c+1 for a pass commanded in cycle c, before the drain), so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
 
 The pass after reset holds ``STATUS.INIT_BUSY`` for 66 cycles. A pass commanded by ``CMD.INIT`` in cycle c first drains the adaptation pipeline: ``STATUS.INIT_BUSY`` is high in cycles c+1 to c + ``INIT_DRAIN`` + 66 (c+1 to c+106), no update issues in these cycles, and every update issued before c+1 reaches the bank before the pass writes it. The pass acts on the entry state in its last cycle. The entries that are dirty and owned by a sector at the start of that cycle are counted in ``DISCARD_COUNT``, and from the next cycle every entry holds the initial values, is clean, has select 0 and is owned by firmware. Statuses accepted before the command are still applied during the pass, against the entry state as it was, and the last cycle of the pass then overrides the state they changed. ``CMD.INIT`` written while a pass runs restarts it, drain included, from the cycle after the write.
 
@@ -465,12 +465,12 @@ All values are integers and every step is exact unless it names a rounding. ``>>
 #. Gain, 32 fraction bits: g_j = sat32((pi_j R + 2^(h-1)) >>> h) for j = 1, 2.
 #. Taps: T_j' = T_j + ((g_j e + 2^13) >>> 14).
 #. P: A1 = A - ((g1 pi1 + 2^23) >>> 24), B1 = B - ((g1 pi2 + 2^23) >>> 24), C1 = C - ((g2 pi2 + 2^23) >>> 24), then A' = A1 + ((A1 + 2^(K-1)) >>> K), and likewise B' from B1 and C' from C1.
-#. Means: M_j' = sat24(M_j + ((N_j + 2^(K-1)) >>> K)), where sat24 clamps to the signed 24-bit range.
+#. Means: M_j' = M_j + ((N_j + 2^(K-1)) >>> K). M_j' lies between M_j and y_j * 2^14, so it always fits its field.
 #. Variance, 8 fraction bits: V' = V + ((e^2 - V + 2^(K-1)) >>> K).
 
 The update diverges when s < 0, when |T1'| or |T2'| is 2^22 or more (a tap magnitude of one or more), when A' or C' is negative or larger than ``P_LIMIT``, when B' is outside the signed 32-bit range, or when V' is below ``VAR_FLOOR`` or above ``VAR_CEIL``. An update that does not diverge writes T1', T2', M0', M1', M2', V', A', B' and C', each of which then fits its field. An update that diverges writes the source entry unchanged except for P11 = P22 = ``INIT_DELTA`` and P12 = 0, counts the event in ``DIVERGE_COUNT`` and sets ``ERROR.DIVERGENCE``. Either write makes the entry dirty and owned by T.
 
-With every input in range, the magnitudes stay within these widths, which a design may use: N_j 25 bits signed, x_j 15 bits, e 17 bits, s 47 bits, d 41 bits (so msb is 27 to 40 and h is 5 to 24), T_j' 35 bits, A1, B1 and C1 40 bits, V' 33 bits.
+A gain that saturates always makes the update diverge, because |g_j| = 2^31 needs |pi_j| of 2^28 or more, which takes A1 or C1 below -2^35. With every input in range, the magnitudes stay within these widths, which a design may use: N_j 25 bits signed, x_j 15 bits, e 17 bits, s 47 bits, d 41 bits (so msb is 27 to 40 and h is 5 to 24), T_j' 35 bits, A1, B1 and C1 40 bits, V' 33 bits.
 
 Erasures
 ~~~~~~~~
@@ -560,7 +560,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
      - ``STATUS``
      - RO
      - 
-     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, statuses queued; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
+     - [0] ``INIT_BUSY``; [3:1] ``STATUS_LEVEL``, read in cycle r: the statuses accepted before r and not applied before r; [4] ``INIT_DONE``, an initialization pass has ended since reset and none runs; [5] ``BUSY``, read in cycle r: a sector started before r and ends in r or later, or an update is in flight in r
    * - 0x020
      - ``ERROR``
      - W1C
@@ -708,21 +708,21 @@ Requests that meet
      - The check sees the bank before the status or command. No update issues in a cycle in which a status is applied
    * - Two candidates of one pattern within 32 cycles
      - The later one is skipped and counted in ``SKIP_COUNT``
-   * - A write-back and a status for its tag in one cycle
-     - Only possible for a sector that started after the status was accepted. The status sees the entry as it was before the write-back
+   * - A write-back and a status in one cycle
+     - Cannot happen, because a status is applied only in a cycle with no update in flight
    * - ``CMD.INIT`` with updates in flight
      - The updates land, the pass then overwrites them, and the sector-owned entries it finds dirty are counted in ``DISCARD_COUNT``
    * - ``CMD.CLEAR_STATS`` in the cycle of an event
      - See `Statistics`_. No event is lost or counted twice
    * - ``CMD.INIT`` during a sector
-     - Input waits during the pass. The sector in progress keeps its snapshot
+     - Input and statuses wait during the pass, while output carries on. The sector in progress keeps its snapshot, and its candidates checked during the pass are skipped
    * - Tag or training change inside a sector
      - The first beat's values hold, see `Sample input`_
 
 Reset
 -----
 
-There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
+There is one reset. While ``rst_ni`` is low and for two cycles after it rises, the block accepts no transfer on any port: ``s_axis_tready_o``, ``status_ready_o`` and ``pready_o`` are low, and ``m_axis_tvalid_o`` is low. A register access whose access phase falls in the third cycle after ``rst_ni`` rises, or later, completes in its first access cycle, even if its setup phase fell inside the reset window. Reset clears every register, counter, status and quality figure to its reset value, makes every entry clean, with select 0 and owned by firmware, drops all data and updates in flight, forgets every sector, and starts an initialization pass. Adaptation is off until ``ADAPT_CTRL`` enables it again. A reset in the middle of traffic ends every sector in progress: its remaining output beats are not sent. The first input beat after reset starts a new sector.
 
 Throughput and latency
 ----------------------

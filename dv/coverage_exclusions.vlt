@@ -11,14 +11,14 @@ coverage_off -file "*rtl/bhr_bmu.sv" -lines 115-138
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 206-248
 coverage_off -file "*rtl/bhr_coef.sv" -lines 468-481
 coverage_off -file "*rtl/bhr_coef_live.sv" -lines 73-101
-coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 77-83
+coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 79-107
 coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 99-115
-coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-304
+coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-371
 coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 286-316
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227
-coverage_off -file "*rtl/bhr_lane.sv" -lines 340-406
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 176-211
-coverage_off -file "*rtl/bhr_merge.sv" -lines 338-394
+coverage_off -file "*rtl/bhr_lane.sv" -lines 404-470
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 174-209
+coverage_off -file "*rtl/bhr_merge.sv" -lines 356-465
 
 // Elaboration checks
 // BHR_ASSERT_INIT is an initial block that stops the run when a parameter check fails. It
@@ -27,20 +27,21 @@ coverage_off -file "*rtl/bhr_bmu.sv" -lines 183-186
 coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 251-253
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 244-247
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 159-160
-coverage_off -file "*rtl/bhr_csr.sv" -lines 475
+coverage_off -file "*rtl/bhr_csr.sv" -lines 488
 coverage_off -file "*rtl/bhr_csr_adder.sv" -lines 33
-coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 85
+coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 109
 coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 117
-coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 306-307
+coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 373-374
 coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 271-275
 coverage_off -file "*rtl/bhr_ingress_intake.sv" -lines 60
 coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 50-53
+coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 350
 coverage_off -file "*rtl/bhr_ingress_stream.sv" -lines 55-57
-coverage_off -file "*rtl/bhr_lane.sv" -lines 319
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 166-168
-coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 318-319
-coverage_off -file "*rtl/bhr_merge.sv" -lines 334-336
+coverage_off -file "*rtl/bhr_lane.sv" -lines 381-383
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 161-163
+coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 338-342
+coverage_off -file "*rtl/bhr_merge.sv" -lines 343-354
 coverage_off -file "*rtl/bhr_merge_fifo.sv" -lines 70
 
 // Requests that the registers never forward
@@ -57,14 +58,14 @@ coverage_off -file "*rtl/bhr_coef_access.sv" -lines 153
 // bhr_csr).
 coverage_off -file "*rtl/bhr_coef_access.sv" -lines 170
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 93
-coverage_off -file "*rtl/bhr_csr.sv" -lines 183
-coverage_off -file "*rtl/bhr_csr.sv" -lines 469
+coverage_off -file "*rtl/bhr_csr.sv" -lines 196
+coverage_off -file "*rtl/bhr_csr.sv" -lines 482
 
 // Bank transfer that leaves before it completes
 // In BANK_COMPLETE the transfer is in its access phase, because the request takes several
 // cycles after the setup phase, so complete is high and the implicit else of this if needs a
 // master that drops penable_i without pready_o, which APB4 forbids. The line holds both arms.
-coverage_off -file "*rtl/bhr_csr.sv" -lines 179
+coverage_off -file "*rtl/bhr_csr.sv" -lines 192
 
 // Counter saturation
 // A 32-bit counter saturates after 2^32 - 1 events, more cycles than any simulation can run. The
@@ -95,6 +96,6 @@ coverage_off -file "*rtl/bhr_coef_access.sv" -lines 75-84
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 73-74
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 76-77
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 86-87
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 57-58
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 67-68
-coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 80-87
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 58-59
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 68-69
+coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 83-90

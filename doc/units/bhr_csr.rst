@@ -79,14 +79,16 @@ The APB4 ports are those of the top level (see *Interface specification*, sectio
 Transfers
 ---------
 
-The address is decoded from ``paddr_i`` and ``pwrite_i``, which APB4 holds stable for the whole transfer. Every transfer completes in one of two ways:
+APB4 holds ``paddr_i``, ``pwrite_i``, ``pwdata_i`` and ``pstrb_i`` stable from the setup phase to completion, so the block registers them in every cycle and the access phase works from these copies. Every transfer completes in one of two ways:
 
 * Registers, the pattern counters, ``ENTRY_STATE`` and every access that ends in an error complete in their first access cycle, with no wait state.
 * A bank window access is forwarded to the bank as ``bank_req_o`` and completes in the cycle after ``bank_req_done_i``.
 
-``pready_o``, ``pslverr_o`` and ``prdata_o`` are driven only in the completing cycle and are zero otherwise. The access phase is qualified by the synchronized reset itself, so ``pready_o`` is low in reset, and an access whose setup phase fell in reset completes in the first cycle after reset. The path from the reset synchronizer to ``pready_o`` and to the register enables is therefore timed as a data path.
+``pready_o``, ``pslverr_o`` and ``prdata_o`` are driven only in the completing cycle and are zero otherwise. The decode, the read multiplexers, the write data and the command pulses all come from the registered copies, so the only inputs that reach these outputs and ``bank_cmd_o`` in the same cycle are ``psel_i``, ``penable_i`` and the reset. The access phase is qualified by the synchronized reset itself, so ``pready_o`` is low in reset. The path from the reset synchronizer to ``pready_o`` and to the register enables is therefore timed as a data path.
 
-The read multiplexers are steered by a copy of ``paddr_i`` registered in every cycle, so that only the data passes through them in the access cycle. The copy has no reset and is loaded during reset too, so a read whose setup phase fell in reset still selects its word. The data itself is read in the completing cycle, and every value a read returns is the value of that cycle.
+The copies have no reset and are loaded during reset too. An access whose setup phase fell in reset therefore decodes its own address and write flag, and completes in the first cycle after reset with the right data and error. A reset copy would read as a read of ``ID`` in that cycle. The data itself is read in the completing cycle, and every value a read returns is the value of that cycle.
+
+A bank window request is still decoded from ``paddr_i`` and ``pwrite_i`` in the setup phase, because it must be registered by the end of that cycle. That path ends in flops.
 
 .. list-table:: Bank window access
    :header-rows: 1
@@ -213,8 +215,8 @@ Assertions
      - Checks
    * - ``EnableSelected_A``, ``EnableAfterSetup_A``, ``SetupThenAccess_A``, ``WaitHolds_A``, ``EnableDropsAfterReady_A``
      - APB4 protocol at the slave
-   * - ``RegisterNoWait_A``, ``ReadAddressHeld_A``
-     - A register access completes in its first access cycle, and the registered read address equals ``paddr_i`` in every access cycle
+   * - ``RegisterNoWait_A``, ``SetupCopyHeld_A``, ``WriteCopyHeld_A``
+     - A register access completes in its first access cycle, and the registered address, write flag, data and strobes equal the APB inputs in every access cycle
    * - ``RequestHeld_A``, ``DoneWithRequest_A``, ``ErrorWithDone_A``, ``NoBankError_A``, ``RequestMapped_A``, ``RequestAfterInit_A``, ``RequestInTransfer_A``
      - Bank request handshake
    * - ``PendingUntilComplete_A``, ``PendingFromSetup_A``
@@ -223,16 +225,18 @@ Assertions
      - A take is reported within a bank write and before it completes
    * - ``InEventTiming_A`` and the other ``*Timing_A``
      - Report delay plus step delay plus one is ``COUNT_LAT`` for every source
-   * - ``CountExact_A``, ``StepLatency_A``, ``Saturated_A``, ``NeverDown_A``
-     - Each counter adds exactly the step of ``DELAY`` cycles earlier, saturates and holds, and never falls except on a clear
+   * - ``CountMatchesShadow_A``, ``Saturated_A``, ``NeverDown_A``
+     - Each counter equals a shadow total of its raw steps, each added ``DELAY`` + 1 cycles after it is offered and restarted by a clear, saturated at the counter width. It saturates and holds, and never falls except on a clear
    * - ``OneIssueCheck_A``, ``PatternEventLatency_A``, ``PatternStep_A``, ``PatternCleared_A``
      - One issue check a cycle, and the per-pattern counters step exactly once per event
    * - ``Latency_A``, ``QuotientExact_A``, ``QuotientFits_A``, ``DivisorNonZero_A``
      - The divider answers after ten stages with q N <= 16 S < (q + 1) N
-   * - ``QualityLatency_A``, ``QualityTag_A``, ``QualityTogether_A``
-     - The quality registers load exactly ``QUALITY_LAT`` - 1 cycles after a last transfer, with its tag, and change only together
+   * - ``QualityLatency_A``, ``QualityTag_A``
+     - The quality registers load exactly ``QUALITY_LAT`` - 1 cycles after a last transfer, with its tag
+   * - ``QualityMatchesShadow_A``
+     - The three quality registers equal figures summed again from ``cand_i`` in plain integers, with the cap and the threshold of the first transfer, and delayed to their read cycle
    * - ``BitsCapped_A``, ``SumCapped_A``, ``LowCapped_A``
-     - Sector sums stay within the bit cap
+     - Each transfer adds two bits up to the cap and no more, and the sums stay within the bit count
 
 Testbench
 ---------
@@ -250,9 +254,11 @@ Testbench
    * - ``csr_counters``
      - Every event source read three and four cycles after its event, ``CLEAR_STATS`` with events three and four cycles before it, ``FW_TOOK_COUNT`` at the completing cycle, then random events of every source with random reads and clears against a counter model, and saturation on an 8-bit instance
    * - ``csr_quality``
-     - Random sectors, one-beat sectors included, with gaps between transfers and threshold writes, read back to back through APB against a model, and a second instance with a 31-bit cap compared in every cycle
+     - A ``QUALITY_CTRL`` write completing in the cycle of a first transfer and two one-beat sectors ending on consecutive cycles, then random sectors, one-beat sectors included, with gaps between transfers and threshold writes, read back to back through APB against a model, and a second instance with a 31-bit cap compared in every cycle
+   * - ``csr_apb``
+     - ``clip_erase_o``, ``dpctl_o`` and ``bank_cfg_o`` after strobed writes, every ``bank_cmd_o`` pulse against the completed ``CMD`` writes, ``CMD`` and ``ERROR`` written with ``pstrb_i[0]`` low, errors at once for window fields 9 to 15, active window and ``ENTRY_STATE`` writes and offsets from 0x2080, both outside and during an initialization pass, the fields of ``bank_req_o`` and the exact rise and fall of ``bank_pending_o``, and a reset in mid-test with accesses set up inside it and in its first cycle after
 
-Run them with ``make test-csr_map``, ``make test-csr_counters`` and ``make test-csr_quality``. The header itself is written by ``sw/gen_regs.py``, and ``sw/gen_regs.py --check`` fails when the committed header no longer matches the specification.
+Run them with ``make test-csr_map``, ``make test-csr_counters``, ``make test-csr_quality`` and ``make test-csr_apb``. The header itself is written by ``sw/gen_regs.py``, and ``sw/gen_regs.py --check`` fails when the committed header no longer matches the specification.
 
 Adding a register
 -----------------
