@@ -637,9 +637,9 @@ package bhr_model_pkg;
         next.p11 = a1 + ((a1 + round_k) >>> k);
         next.p12 = b1 + ((b1 + round_k) >>> k);
         next.p22 = c1 + ((c1 + round_k) >>> k);
-        next.m0 = sat(source.m0 + ((noise[0] + round_k) >>> k), 24);
-        next.m1 = sat(source.m1 + ((noise[1] + round_k) >>> k), 24);
-        next.m2 = sat(source.m2 + ((noise[2] + round_k) >>> k), 24);
+        next.m0 = source.m0 + ((noise[0] + round_k) >>> k);
+        next.m1 = source.m1 + ((noise[1] + round_k) >>> k);
+        next.m2 = source.m2 + ((noise[2] + round_k) >>> k);
         next.variance = source.variance + ((error * error - source.variance + round_k) >>> k);
 
         // Divergence
@@ -1236,7 +1236,6 @@ package bhr_model_pkg;
 
     // Initialization pass and its configuration, read in its first cycle
     bit pass_active;
-    bit entry_unknown;
     longint pass_first;
     longint pass_last;
     bit pass_ended;
@@ -1310,7 +1309,6 @@ package bhr_model_pkg;
       foreach (all_counters[index]) all_counters[index].reset();
       foreach (error_bit[index]) error_bit[index].reset();
       pass_active = 1;
-      entry_unknown = 1;
       pass_first = release_cycle;
       pass_last = release_cycle + INIT_RESET_CYCLES - 1;
       pass_ended = 0;
@@ -1567,7 +1565,6 @@ package bhr_model_pkg;
         end
         ADDR_ENTRY_STATE: begin
           rdata = bank.entry_state(pattern);
-          if (entry_unknown) free = 32'h7F;
         end
         default: slverr = 1;
       endcase
@@ -1731,6 +1728,15 @@ package bhr_model_pkg;
             ctl.delta,
             update.result
         );
+        if (!update.diverged && (update.result.m0 != bhr_rls::sat(
+                update.result.m0, 24
+            ) || update.result.m1 != bhr_rls::sat(
+                update.result.m1, 24
+            ) || update.result.m2 != bhr_rls::sat(
+                update.result.m2, 24
+            ))) begin
+          mismatch($sformatf("pattern %0d: an updated mean leaves its 24-bit field", pattern));
+        end
         flight.push_back(update);
         last_issue[pattern] = cycle;
       end
@@ -1762,7 +1768,7 @@ package bhr_model_pkg;
       bit pass_ends = pass_active && cycle == pass_last;
 
       // Count the sector-owned dirty entries that the pass discards
-      if (pass_ends && !entry_unknown) discards = bank.sector_dirty_count();
+      if (pass_ends) discards = bank.sector_dirty_count();
 
       // Issue checks of transfers two cycles back
       while (checks.size() > 0 && checks[0].cycle <= cycle) begin
@@ -1818,7 +1824,6 @@ package bhr_model_pkg;
         discard.add(cycle, discards);
         bank.init_pass(pass_target, pass_var, pass_delta);
         pass_ended = 1;
-        entry_unknown = 0;
         if (pass_last == cycle) pass_active = 0;
       end
 
