@@ -28,3 +28,21 @@ TESTS := \
   overlength_long:tb_top:+TEST=overlength_long,+SEED=25 \
   stall_phases:tb_top:+TEST=stall_phases,+SEED=26 \
   bank_conversion_rails:tb_top:+TEST=bank_conversion_rails,+SEED=27
+
+# Adaptation, status and statistics tests
+TESTS += \
+  adapt_training_basic:tb_top:+TEST=adapt_training_basic,+SEED=41 \
+  hazard_single_pattern:tb_top:+TEST=hazard_single_pattern,+SEED=42 \
+  fail_after_next_started:tb_top:+TEST=fail_after_next_started,+SEED=43 \
+  two_tags_both_orders:tb_top:+TEST=two_tags_both_orders,+SEED=44 \
+  second_pass_same_tag:tb_top:+TEST=second_pass_same_tag,+SEED=45 \
+  apb_bank_during_adaptation:tb_top:+TEST=apb_bank_during_adaptation,+SEED=46 \
+  init_with_updates_in_flight:tb_top:+TEST=init_with_updates_in_flight,+SEED=47 \
+  divergence_clean_and_dirty:tb_top:+TEST=divergence_clean_and_dirty,+SEED=48 \
+  fail_then_field_write:tb_top:+TEST=fail_then_field_write,+SEED=49 \
+  margin_63:tb_top:+TEST=margin_63,+SEED=50 \
+  decoder_latency_statuses:tb_top:+TEST=decoder_latency_statuses,+SEED=51,+SECTORS=12 \
+  reset_mid_adaptation:tb_top:+TEST=reset_mid_adaptation,+SEED=52 \
+  erasure_burst_bank:tb_top:+TEST=erasure_burst_bank,+SEED=53 \
+  stats_random:tb_top:+TEST=stats_random,+SEED=54,+SECTORS=6 \
+  status_queue_full:tb_top:+TEST=status_queue_full,+SEED=55
