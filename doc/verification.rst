@@ -448,3 +448,65 @@ The testbench ``tb_accuracy`` loads the bank through the shadow window (M = m * 
      - 0
 
 Each figure is printed on a ``make accuracy`` line with its limit, and a miss fails the target. A difference from the integer model names the sector, the first bit and both values, and is a fault in the RTL or in the model, which you settle against *Interface specification*. The run takes under a minute. The simulation log is ``build/acc_sim/sim.log``, and ``ACCURACY_ARGS`` passes options to ``dv/acc/run_accuracy.py`` (for example ``--seed``).
+
+Adaptation tests
+----------------
+
+The adaptation tests drive training and decision-directed sectors with adaptation enabled, return decoder statuses, and access the bank and the statistics while the block adapts. The model checks every LLR, register read, counter, entry state and bank value as usual. On top of that, each test checks the outcome that defines it, computed from *Interface specification* and never read from the design: a counter that must move by an exact amount, an entry that must be dirty for a given tag, or a committed bank that must equal a snapshot read earlier. A failed check is printed as a mismatch that starts with ``check failed``.
+
+The tests share a base class (``bhr_adapt_test`` in ``dv/tb/bhr_tb_adapt_tests.svh``). It builds sectors from chosen data (random, all zeros, all ones, or with no two equal bits in a row, which confines a sector to 13 of the 32 patterns), reads the whole bank with its entry states, and reads every counter. It also logs the cycle of every output transfer, so that a test can replay the issue rule of *Interface specification*, section *Issue*, or aim an APB access at the cycle in which a known candidate is checked. Between phases a test waits for the block to go quiet and then 120 cycles more, so that every status, count and quality figure has settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - What it checks
+     - Corner case
+   * - ``adapt_training_basic``
+     - A training sector, then a pass: the entries its tag owned take the shadow values read before the pass and flip their select bit, and every other entry is unchanged. A second sector, then a fail: the committed bank is bit-identical and the shadow window shows the active copy. A sector whose kind is not enabled chooses no candidate.
+     - 
+   * - ``hazard_single_pattern``
+     - All-zero and all-one training sectors, at full output rate and at 45% output ready. ``UPDATE_COUNT`` and ``SKIP_COUNT`` of pattern 0 (or 31) must equal a replay of the issue rule over the observed transfers, and no other counter or entry may move.
+     - single-pattern runs
+   * - ``fail_after_next_started``
+     - A sector of tag 1 confined to 13 patterns, then a random sector of tag 2. The fail for tag 1 arrives after 300 (and 600) transfers of the second sector, whose candidates were skipped on entries of tag 1. Afterwards tag 2 must own entries of tag 1's patterns, and its pass must commit exactly the shadow read before it.
+     - fail after the next sector began adapting
+   * - ``two_tags_both_orders``
+     - Two sectors on disjoint pattern sets, with a pass for one tag and a fail for the other, in both orders, sent after both sectors and while both still run. Every entry is clean afterwards, and an entry only the failed tag can reach is bit-identical.
+     - 
+   * - ``second_pass_same_tag``
+     - A sector detected again under the same tag. A fail applied before the retry and a fail accepted before the retry starts each leave the retry's pass to commit its own changes. A fail accepted after the retry starts covers both, and the pass that follows is dropped.
+     - statuses shared by sectors of one tag
+   * - ``apb_bank_during_adaptation``
+     - Shadow writes and reads aimed at the pattern of a transfer's candidate, set up from the cycle after the transfer to 41 cycles later, so that the access is pending in the cycle of the check or waits for the update in flight. Each written entry must stay dirty and owned by firmware with the written value, and ``HOLD_SKIP_COUNT``, ``OWNER_SKIP_COUNT`` and ``FW_TOOK_COUNT`` must move. ``VAR_CEIL``, ``ADAPT_CTRL`` and ``P_LIMIT`` written during a sector take effect from the next sector only.
+     - APB writes during a sector
+   * - ``init_with_updates_in_flight``
+     - ``CMD.INIT`` (also together with ``CMD.CLEAR_STATS``) during a training sector with updates in flight. ``DISCARD_COUNT`` counts at least the entries the sector had dirty, the active copy holds the initial values from the new target, also after a fail, and only a later pass changes it.
+     - initialization with updates in flight
+   * - ``divergence_clean_and_dirty``
+     - Every update diverges under a ``VAR_CEIL`` of 0, a ``P_LIMIT`` of 0 and a ``VAR_FLOOR`` at its largest value, on clean entries and on entries the same tag left dirty. ``DIVERGE_COUNT`` must equal the updates, ``ERROR.DIVERGENCE`` must set, and each updated entry must keep its source fields with P11 and P22 at the ``INIT_DELTA`` of the sector's start and P12 at 0.
+     - divergence
+   * - ``fail_then_field_write``
+     - A fail, then a single-field write (with full and partial strobes) to entries whose shadow copy still holds the failed sector's values, then ``CMD.FW_COMMIT``. The shadow and then the active copy must hold the committed values plus the written field.
+     - stale shadow copy
+   * - ``margin_63``
+     - ``MARGIN`` of 63 on an all-zero training sector with a single one at bit 200, which makes patterns 1, 2, 4, 8 and 16 appear once each. An erased bit is placed nowhere, 61, 63 and 64 bits ahead and 66, 67 and 68 bits behind, and the updates of those five patterns must follow the eligibility rule.
+     - erasure margin limits
+   * - ``decoder_latency_statuses``
+     - Twelve decision-directed sectors back to back, each status sent while the next sector is under way. ``OWNER_SKIP_COUNT`` and ``HOLD_SKIP_COUNT`` must move, and every entry must be clean at the end.
+     - 
+   * - ``reset_mid_adaptation``
+     - Resets with updates in flight, a status waiting and a bank read waiting. A status and a register read are offered in the first cycle after reset, and the read completes there. Counters read 0, the bank holds its initial values, and no update issues until ``ADAPT_CTRL`` is written again.
+     - reset in mid-adaptation
+   * - ``erasure_burst_bank``
+     - Two runs from reset of a sector that differ only in the samples inside a 512-bit burst, straddling window boundaries (training) and at the sector end (decision-directed), must commit bit-identical banks. A failing sector with a burst leaves the committed bank bit-identical.
+     - burst at window boundaries and the sector end
+   * - ``stats_random``
+     - Batches of random sectors with erasures, clips, limits that make some updates diverge, and random statuses, with every statistic and quality register read during the sectors. After each batch, ``SECTOR_COUNT``, ``ERASED_COUNT`` and ``CLIP_COUNT`` must equal the accepted traffic, the update and skip counters must add up to the candidates that the eligibility rule chooses, and the quality registers must match the last sector. ``CMD.CLEAR_STATS`` then completes in the cycle of an erased beat, and the counts must keep exactly the events of the three cycles before it and later. A reset in mid-traffic is followed by statistic reads from its first cycle.
+     - clear in the cycle of an event
+   * - ``status_queue_full``
+     - Six statuses for tags whose sectors are still in the block. ``status_ready_o`` must go low and ``STATUS_LEVEL`` must read 4. The first status of each tag decides its entries, and the four after them are dropped.
+     - full status queue
+
+The tests run on seeds 41 to 55 in ``dv/tests.mk``. ``decoder_latency_statuses`` takes ``+SECTORS`` for its number of sectors and ``stats_random`` for the sectors of each batch.

@@ -129,31 +129,6 @@ endclass
 
 // Shared steps of the adaptation tests
 class bhr_adapt_test extends bhr_test;
-  localparam int AdaptCtrlAddr = 'h030;
-  localparam int PLimitAddr = 'h034;
-  localparam int VarFloorAddr = 'h038;
-  localparam int VarCeilAddr = 'h03C;
-  localparam int QualityCtrlAddr = 'h040;
-  localparam int QualityAddr = 'h044;
-  localparam int QualityLowAddr = 'h048;
-  localparam int QualityBitsAddr = 'h04C;
-  localparam int DivergeCountAddr = 'h050;
-  localparam int OwnerSkipAddr = 'h054;
-  localparam int HoldSkipAddr = 'h058;
-  localparam int DiscardCountAddr = 'h05C;
-  localparam int ErasedCountAddr = 'h060;
-  localparam int ClipCountAddr = 'h064;
-  localparam int SectorCountAddr = 'h068;
-  localparam int UpdateCountBase = 'h100;
-  localparam int SkipCountBase = 'h180;
-
-  localparam logic [31:0] AdaptCtrlReset = 32'h0004_0880;
-  localparam logic [31:0] PLimitReset = 32'hFFFF_FFFF;
-  localparam logic [31:0] VarFloorReset = 32'h0000_0100;
-  localparam logic [31:0] VarCeilReset = 32'h00FF_FFFF;
-  localparam int CmdClearStats = 3;
-  localparam int ErrorDivergence = 3;
-
   // Cycles from the last output transfer until every status, count and quality figure settles
   localparam int SettleCycles = 120;
 
@@ -195,46 +170,32 @@ class bhr_adapt_test extends bhr_test;
     return value;
   endfunction
 
-  task set_adaptation(bit train, bit dd, int forget = 8, int threshold = 8, int margin = 4);
-    reg_write(AdaptCtrlAddr, adapt_ctrl(train, dd, forget, threshold, margin));
-  endtask
-
-  task set_limits(logic [31:0] p_limit, logic [31:0] var_floor, logic [31:0] var_ceil);
-    reg_write(PLimitAddr, p_limit);
-    reg_write(VarFloorAddr, var_floor);
-    reg_write(VarCeilAddr, var_ceil);
-  endtask
-
-  task clear_stats();
-    reg_write(REG_CMD, 32'(1) << CmdClearStats);
-  endtask
-
   task read_counts(output bhr_adapt_counts counts);
     logic [31:0] value;
     counts = new();
     for (int pattern = 0; pattern < NPAT; pattern++) begin
-      read_value(UpdateCountBase + 4 * pattern, value);
+      read_value(UPDATE_COUNT_BASE + 4 * pattern, value);
       counts.update[pattern] = value;
-      read_value(SkipCountBase + 4 * pattern, value);
+      read_value(SKIP_COUNT_BASE + 4 * pattern, value);
       counts.skip[pattern] = value;
     end
-    read_value(OwnerSkipAddr, value);
+    read_value(REG_OWNER_SKIP_COUNT, value);
     counts.owner_skip = value;
-    read_value(HoldSkipAddr, value);
+    read_value(REG_HOLD_SKIP_COUNT, value);
     counts.hold_skip = value;
-    read_value(DivergeCountAddr, value);
+    read_value(REG_DIVERGE_COUNT, value);
     counts.diverge = value;
-    read_value(DiscardCountAddr, value);
+    read_value(REG_DISCARD_COUNT, value);
     counts.discard = value;
     read_value(REG_DROPPED_COUNT, value);
     counts.dropped = value;
     read_value(REG_FW_TOOK_COUNT, value);
     counts.fw_took = value;
-    read_value(ErasedCountAddr, value);
+    read_value(REG_ERASED_COUNT, value);
     counts.erased = value;
-    read_value(ClipCountAddr, value);
+    read_value(REG_CLIP_COUNT, value);
     counts.clipped = value;
-    read_value(SectorCountAddr, value);
+    read_value(REG_SECTOR_COUNT, value);
     counts.sectors = value;
   endtask
 
@@ -242,7 +203,7 @@ class bhr_adapt_test extends bhr_test;
     logic [31:0] value;
     sum = 0;
     for (int pattern = 0; pattern < NPAT; pattern++) begin
-      read_value(UpdateCountBase + 4 * pattern, value);
+      read_value(UPDATE_COUNT_BASE + 4 * pattern, value);
       sum += value;
     end
   endtask
@@ -267,10 +228,7 @@ class bhr_adapt_test extends bhr_test;
 
   // Wait until the block is idle and every lagged figure has settled
   task wait_quiet();
-    wait_source_idle();
-    while (!env.status.idle()) @(negedge vif.clk_i);
-    wait_outputs();
-    while (!env.apb.idle()) @(negedge vif.clk_i);
+    super.wait_quiet();
     env.wait_cycles(SettleCycles);
   endtask
 
@@ -285,10 +243,6 @@ class bhr_adapt_test extends bhr_test;
       if (transfers.beats_out(plan) > 0 || env.scoreboard.observed_log.exists(plan.id)) break;
       @(negedge vif.clk_i);
     end
-  endtask
-
-  task wait_statuses_sent();
-    while (!env.status.idle()) @(negedge vif.clk_i);
   endtask
 
   // Sector builder: samples from the programmed target plus noise, known bits equal to the data
@@ -341,21 +295,6 @@ class bhr_adapt_test extends bhr_test;
     bit data[$];
     draw_bits(2 * beats, kind, data);
     return data_sector(data, tag, training, sigma);
-  endfunction
-
-  static function void retag(bhr_sector sector, int tag, bit training);
-    sector.tag = 4'(tag);
-    sector.training = training;
-    foreach (sector.tuser[beat]) begin
-      sector.tuser[beat][8:5] = 4'(tag);
-      sector.tuser[beat][4]   = training;
-    end
-  endfunction
-
-  static function void erase_bits(bhr_sector sector, int first, int count);
-    for (int k = first; k < first + count; k++) begin
-      if (k >= 0 && k < sector.bits()) sector.tuser[k/2][k%2] = 1'b1;
-    end
   endfunction
 
   static function void set_sample(bhr_sector sector, int k, int value);
@@ -481,7 +420,7 @@ class bhr_test_adapt_training_basic extends bhr_adapt_test;
     attach_log();
     wait_init_done();
     read_image(1, start);
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     read_counts(prior);
 
     // Adapt on a training sector and commit it
@@ -531,7 +470,7 @@ class bhr_test_adapt_training_basic extends bhr_adapt_test;
     read_counts(prior);
     send(kind_sector(600, DataRandom, 3, 0, 2));
     wait_quiet();
-    set_adaptation(0, 1);
+    enable_adaptation(0, 1);
     send(kind_sector(600, DataRandom, 3, 1));
     wait_quiet();
     read_counts(now);
@@ -552,7 +491,7 @@ class bhr_test_hazard_single_pattern extends bhr_adapt_test;
     int ready[2] = '{100, 45};
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     foreach (kinds[index]) begin
       foreach (ready[round]) begin
         int pattern = patterns[index];
@@ -621,7 +560,7 @@ class bhr_test_fail_after_next_started extends bhr_adapt_test;
   virtual task body();
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     for (int round = 0; round < 2; round++) begin
       bhr_bank_image start;
       bhr_bank_image shadow;
@@ -639,7 +578,7 @@ class bhr_test_fail_after_next_started extends bhr_adapt_test;
       send(first);
       send(second);
       wait_transfers(second, 300 + 300 * round);
-      read_value(OwnerSkipAddr, owner_skips);
+      read_value(REG_OWNER_SKIP_COUNT, owner_skips);
       check(owner_skips > prior.owner_skip,
             "candidates of the second sector skipped on entries of the first");
       $display("[%0d] fail of tag 1 after %0d transfers of the second sector", env.cycle,
@@ -677,7 +616,7 @@ class bhr_test_two_tags_both_orders extends bhr_adapt_test;
     bit first_pass[4] = '{1, 1, 0, 0};
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     for (int round = 0; round < 4; round++) begin
       bit early = round >= 2;
       int tags[2];
@@ -756,7 +695,7 @@ class bhr_test_second_pass_same_tag extends bhr_adapt_test;
   virtual task body();
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     for (int round = 0; round < 3; round++) begin
       bhr_sector first = kind_sector(1100, DataRandom, 5, 1);
       bhr_sector retry = copy_sector(first);
@@ -786,7 +725,7 @@ class bhr_test_second_pass_same_tag extends bhr_adapt_test;
           send(retry);
           wait_transfers(first, 200);
           env.status.push(5, 0, 0);
-          wait_statuses_sent();
+          wait_statuses();
           env.source.hold = 0;
         end
         default: begin
@@ -892,7 +831,7 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
     logic [31:0] diverge_before;
     logic [31:0] diverge_after;
     longint at_start;
-    read_value(DivergeCountAddr, diverge_before);
+    read_value(REG_DIVERGE_COUNT, diverge_before);
     read_update_sum(at_start);
     send(sector);
     wait_transfers(sector, sector.beats / 3);
@@ -900,7 +839,7 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
     read_update_sum(at_write);
     wait_quiet();
     read_update_sum(updates);
-    read_value(DivergeCountAddr, diverge_after);
+    read_value(REG_DIVERGE_COUNT, diverge_after);
     later_updates = updates - at_write;
     updates = updates - at_start;
     divergences = diverge_after - diverge_before;
@@ -918,7 +857,7 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
     longint divergences;
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
 
     // Accesses aimed at the candidate's pattern, from the cycle of its check onwards
     $display("[%0d] bank writes aimed at candidates of a training sector", env.cycle);
@@ -960,31 +899,31 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
 
     // Controls written during a sector act from the next sector
     $display("[%0d] VAR_CEIL of 0 written during a sector", env.cycle);
-    sector_with_write(kind_sector(1400, DataRandom, 7, 1), VarCeilAddr, 32'h0, updates, later,
+    sector_with_write(kind_sector(1400, DataRandom, 7, 1), REG_VAR_CEIL, 32'h0, updates, later,
                       divergences);
     check(updates > 0 && divergences < updates, "the sector keeps the ceiling it started with");
     env.status.push(7, 1, 0);
 
     $display("[%0d] TRAIN_EN cleared and VAR_CEIL restored during a sector", env.cycle);
-    sector_with_write(kind_sector(1400, DataRandom, 8, 1), AdaptCtrlAddr, adapt_ctrl(0, 0), updates,
-                      later, divergences);
+    sector_with_write(kind_sector(1400, DataRandom, 8, 1), REG_ADAPT_CTRL, adapt_ctrl(0, 0),
+                      updates, later, divergences);
     check(updates > 0 && divergences == updates, "every update diverges under a ceiling of 0");
     check(later > 0, "updates continue after TRAIN_EN is cleared in the sector");
-    reg_write(VarCeilAddr, VarCeilReset);
+    reg_write(REG_VAR_CEIL, VAR_CEIL_RESET);
     env.status.push(8, 0, 0);
 
     $display("[%0d] TRAIN_EN set during a sector that started without it", env.cycle);
-    sector_with_write(kind_sector(1000, DataRandom, 9, 1), AdaptCtrlAddr, adapt_ctrl(1, 0), updates,
-                      later, divergences);
+    sector_with_write(kind_sector(1000, DataRandom, 9, 1), REG_ADAPT_CTRL, adapt_ctrl(1, 0),
+                      updates, later, divergences);
     check(updates == 0, "no update in a sector that started with TRAIN_EN clear");
 
     $display("[%0d] P_LIMIT of 0 written during a sector", env.cycle);
-    sector_with_write(kind_sector(1200, DataRandom, 10, 1), PLimitAddr, 32'h0, updates, later,
+    sector_with_write(kind_sector(1200, DataRandom, 10, 1), REG_P_LIMIT, 32'h0, updates, later,
                       divergences);
     check(updates > 0 && divergences < updates, "the sector keeps the P limit it started with");
     env.status.push(10, 1, 0);
-    sector_with_write(kind_sector(1000, DataRandom, 11, 1), PLimitAddr, PLimitReset, updates, later,
-                      divergences);
+    sector_with_write(kind_sector(1000, DataRandom, 11, 1), REG_P_LIMIT, P_LIMIT_RESET, updates,
+                      later, divergences);
     check(updates > 0 && divergences == updates, "every update diverges under a P limit of 0");
     env.status.push(11, 0, 0);
     wait_quiet();
@@ -1030,7 +969,7 @@ class bhr_test_init_with_updates_in_flight extends bhr_adapt_test;
     logic [31:0] init_delta = 32'h0180_0000;
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
 
     // Commit a first sector, so that the committed bank differs from the initial one
     send(kind_sector(800, DataRandom, 6, 1));
@@ -1140,7 +1079,7 @@ class bhr_test_divergence_clean_and_dirty extends bhr_adapt_test;
     logic [31:0] error_value;
     bhr_sector sector = kind_sector(1300, kind, tag, 1);
     read_image(0, source);
-    reg_write(REG_ERROR, 32'(1) << ErrorDivergence);
+    reg_write(REG_ERROR, 32'(1) << ERROR_DIVERGENCE);
     read_counts(prior);
     send(sector);
 
@@ -1156,7 +1095,7 @@ class bhr_test_divergence_clean_and_dirty extends bhr_adapt_test;
     check(delta.update_sum() > 0 && delta.diverge == delta.update_sum(), $sformatf(
           "%s: every update diverges", what));
     read_value(REG_ERROR, error_value);
-    check(error_value[ErrorDivergence], "ERROR.DIVERGENCE set");
+    check(error_value[ERROR_DIVERGENCE], "ERROR.DIVERGENCE set");
     read_image(0, result);
     check_diverged(what, delta, source, result, delta_value);
   endtask
@@ -1165,34 +1104,34 @@ class bhr_test_divergence_clean_and_dirty extends bhr_adapt_test;
     logic [31:0] error_value;
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
 
     // Tag 9 first adapts normally on 13 patterns, then diverges on all of them
     $display("[%0d] tag 9 adapts, then diverges under a ceiling of 0", env.cycle);
     send(kind_sector(1200, DataNoDoubleOne, 9, 1));
     wait_quiet();
     reg_write(REG_INIT_DELTA, 32'h0123_4567);
-    reg_write(VarCeilAddr, 32'h0);
+    reg_write(REG_VAR_CEIL, 32'h0);
     diverging_sector("ceiling of 0", 9, DataRandom, 32'h0123_4567, 1);
     check(diverged_clean > 0 && diverged_dirty > 0, "divergence on clean and on dirty entries");
-    reg_write(VarCeilAddr, VarCeilReset);
+    reg_write(REG_VAR_CEIL, VAR_CEIL_RESET);
     env.status.push(9, 0, 0);
     wait_quiet();
-    reg_write(REG_ERROR, 32'(1) << ErrorDivergence);
+    reg_write(REG_ERROR, 32'(1) << ERROR_DIVERGENCE);
     read_value(REG_ERROR, error_value);
-    check(!error_value[ErrorDivergence], "ERROR.DIVERGENCE cleared by a write of 1");
+    check(!error_value[ERROR_DIVERGENCE], "ERROR.DIVERGENCE cleared by a write of 1");
 
     $display("[%0d] P_LIMIT of 0", env.cycle);
-    reg_write(PLimitAddr, 32'h0);
+    reg_write(REG_P_LIMIT, 32'h0);
     diverging_sector("P limit of 0", 10, DataRandom, ~32'h0123_4567, 0);
-    reg_write(PLimitAddr, PLimitReset);
+    reg_write(REG_P_LIMIT, P_LIMIT_RESET);
     env.status.push(10, 1, 0);
     wait_quiet();
 
     $display("[%0d] VAR_FLOOR at its largest", env.cycle);
-    reg_write(VarFloorAddr, 32'h00FF_FFFF);
+    reg_write(REG_VAR_FLOOR, 32'h00FF_FFFF);
     diverging_sector("floor at its largest", 11, DataNoDoubleZero, ~32'h0123_4567, 0);
-    reg_write(VarFloorAddr, VarFloorReset);
+    reg_write(REG_VAR_FLOOR, VAR_FLOOR_RESET);
     env.status.push(11, 1, 0);
     wait_quiet();
     read_bank();
@@ -1208,7 +1147,7 @@ class bhr_test_fail_then_field_write extends bhr_adapt_test;
   virtual task body();
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     for (int round = 0; round < 3; round++) begin
       int tag = 11 + round;
       int chosen[$];
@@ -1320,7 +1259,7 @@ class bhr_test_margin_63 extends bhr_adapt_test;
     };
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0, 8, 8, Margin);
+    enable_adaptation(1, 0, 8, 8, Margin);
     foreach (erased_bits[index]) begin
       bit data[$];
       bhr_sector sector;
@@ -1331,7 +1270,7 @@ class bhr_test_margin_63 extends bhr_adapt_test;
       draw_bits(400, DataZeros, data);
       data[Marker] = 1;
       sector = data_sector(data, 12, 1);
-      if (erased >= 0) erase_bits(sector, erased, 1);
+      if (erased >= 0) bhr_env::erase_bits(sector, erased, 1);
       expected_markers(sector.bits(), erased, expected);
       if (erased < 0) begin
         $display("[%0d] marker at bit %0d, no erasure", env.cycle, Marker);
@@ -1391,7 +1330,7 @@ class bhr_test_decoder_latency_statuses extends bhr_adapt_test;
     bhr_bank_image   states = new();
     attach_log();
     wait_init_done();
-    set_adaptation(0, 1, 8, 12, 4);
+    enable_adaptation(0, 1, 8, 12, 4);
     read_counts(prior);
     for (int index = 0; index < sectors; index++) begin
       plans.push_back(kind_sector(700 + env.prng.range(0, 60), DataRandom, index % 16, 0, 3));
@@ -1446,7 +1385,7 @@ class bhr_test_reset_mid_adaptation extends bhr_adapt_test;
   endtask
 
   virtual task body();
-    int probes[3] = '{AdaptCtrlAddr, UpdateCountBase + 4 * 5, QualityAddr};
+    int probes[3] = '{REG_ADAPT_CTRL, UPDATE_COUNT_BASE + 4 * 5, REG_QUALITY};
     attach_log();
     wait_init_done();
     for (int round = 0; round < 3; round++) begin
@@ -1456,7 +1395,7 @@ class bhr_test_reset_mid_adaptation extends bhr_adapt_test;
       bhr_apb_item waiting;
       logic [31:0] value;
       longint updates;
-      set_adaptation(1, 1);
+      enable_adaptation(1, 1);
       send(kind_sector(600, DataRandom, 1, 1));
       send(running);
       wait_transfers(running, 300 + 400 * round);
@@ -1465,7 +1404,7 @@ class bhr_test_reset_mid_adaptation extends bhr_adapt_test;
       waiting = null;
       if (round == 1) begin
         env.status.push(1, 1, 0);
-        wait_statuses_sent();
+        wait_statuses();
       end
       if (round == 2) begin
         waiting = env.apb.post(0, 16'(shadow_addr(3, FIELD_M1)), '0);
@@ -1479,7 +1418,7 @@ class bhr_test_reset_mid_adaptation extends bhr_adapt_test;
       // The waiting bank read holds the bus, so the probe follows it in that round
       reset_with_probe(probes[round], waiting == null, value);
       case (round)
-        0: check(value == AdaptCtrlReset, "ADAPT_CTRL reads its reset value after reset");
+        0: check(value == ADAPT_CTRL_RESET, "ADAPT_CTRL reads its reset value after reset");
         1: check(value == 0, "UPDATE_COUNT reads 0 after reset");
         default: begin
           check(value == 0, "QUALITY reads 0 after reset");
@@ -1518,7 +1457,7 @@ class bhr_test_reset_mid_adaptation extends bhr_adapt_test;
       wait_quiet();
       read_update_sum(updates);
       check(updates == 0, "no update after reset before ADAPT_CTRL is written");
-      set_adaptation(1, 0);
+      enable_adaptation(1, 0);
       send(kind_sector(500, DataRandom, 2, 1));
       wait_quiet();
       read_update_sum(updates);
@@ -1544,7 +1483,7 @@ class bhr_test_erasure_burst_bank extends bhr_adapt_test;
     env.wait_released();
     env.source.queue = {};
     wait_init_done();
-    set_adaptation(train, !train);
+    enable_adaptation(train, !train);
     send(sector);
     wait_quiet();
     env.status.push(sector.tag, pass, 0);
@@ -1585,7 +1524,7 @@ class bhr_test_erasure_burst_bank extends bhr_adapt_test;
     begin
       int start = 10 * WIN_BITS + 20;
       bhr_sector sector = kind_sector(30 * WIN_BEATS, DataRandom, 3, 1);
-      erase_bits(sector, start, BurstBits);
+      bhr_env::erase_bits(sector, start, BurstBits);
       $display("[%0d] training sector, burst of bits %0d to %0d", env.cycle, start,
                start + BurstBits - 1);
       run_from_reset(sector, 1, 1, first);
@@ -1597,7 +1536,7 @@ class bhr_test_erasure_burst_bank extends bhr_adapt_test;
     begin
       bhr_sector sector = kind_sector(20 * WIN_BEATS + 9, DataRandom, 4, 0, 3);
       int start = sector.bits() - BurstBits;
-      erase_bits(sector, start, BurstBits);
+      bhr_env::erase_bits(sector, start, BurstBits);
       $display("[%0d] decision-directed sector, burst of its last %0d bits", env.cycle, BurstBits);
       run_from_reset(sector, 0, 1, first);
       run_from_reset(with_other_burst_samples(sector, start), 0, 1, second);
@@ -1607,9 +1546,9 @@ class bhr_test_erasure_burst_bank extends bhr_adapt_test;
     // A failing sector with a burst leaves the committed bank bit-identical
     begin
       bhr_sector sector = kind_sector(16 * WIN_BEATS, DataRandom, 5, 1);
-      erase_bits(sector, 6 * WIN_BITS - 100, BurstBits);
+      bhr_env::erase_bits(sector, 6 * WIN_BITS - 100, BurstBits);
       $display("[%0d] failing sector with a burst", env.cycle);
-      set_adaptation(1, 1);
+      enable_adaptation(1, 1);
       send(sector);
       wait_quiet();
       env.status.push(5, 0, 0);
@@ -1727,9 +1666,9 @@ class bhr_test_stats_random extends bhr_adapt_test;
       sum += record.expected.app_magnitude[k];
       below += (record.expected.app_magnitude[k] < low_thresh);
     end
-    read_value(QualityAddr, quality);
-    read_value(QualityLowAddr, low);
-    read_value(QualityBitsAddr, count);
+    read_value(REG_QUALITY, quality);
+    read_value(REG_QUALITY_LOW, low);
+    read_value(REG_QUALITY_BITS, count);
     check(
         quality[4] && int'(quality[3:0]) == record.tag && quality[25:16] == 10'((16 * sum) / bits),
         $sformatf(
@@ -1746,22 +1685,22 @@ class bhr_test_stats_random extends bhr_adapt_test;
 
   task stats_reader();
     int addrs[9] = '{
-        DivergeCountAddr,
-        OwnerSkipAddr,
-        HoldSkipAddr,
-        DiscardCountAddr,
-        ErasedCountAddr,
-        ClipCountAddr,
-        SectorCountAddr,
-        QualityAddr,
-        QualityLowAddr
+        REG_DIVERGE_COUNT,
+        REG_OWNER_SKIP_COUNT,
+        REG_HOLD_SKIP_COUNT,
+        REG_DISCARD_COUNT,
+        REG_ERASED_COUNT,
+        REG_CLIP_COUNT,
+        REG_SECTOR_COUNT,
+        REG_QUALITY,
+        REG_QUALITY_LOW
     };
     while (!reader_stop) begin
       int choice = env.prng.range(0, 99);
       if (choice < 50) read_only(addrs[env.prng.range(0, 8)]);
-      else if (choice < 65) read_only(UpdateCountBase + 4 * env.prng.range(0, NPAT - 1));
-      else if (choice < 80) read_only(SkipCountBase + 4 * env.prng.range(0, NPAT - 1));
-      else if (choice < 90) read_only(QualityBitsAddr);
+      else if (choice < 65) read_only(UPDATE_COUNT_BASE + 4 * env.prng.range(0, NPAT - 1));
+      else if (choice < 80) read_only(SKIP_COUNT_BASE + 4 * env.prng.range(0, NPAT - 1));
+      else if (choice < 90) read_only(REG_QUALITY_BITS);
       else read_only(REG_DROPPED_COUNT);
       env.wait_cycles(env.prng.range(0, 30));
     end
@@ -1787,16 +1726,18 @@ class bhr_test_stats_random extends bhr_adapt_test;
     );
     low_thresh = env.prng.range(1, 50);
     random_controls();
-    reg_write(AdaptCtrlAddr, ctrl);
-    reg_write(QualityCtrlAddr, 32'(low_thresh));
+    reg_write(REG_ADAPT_CTRL, ctrl);
+    reg_write(REG_QUALITY_CTRL, 32'(low_thresh));
     case (env.prng.range(
         0, 3
     ))
-      0: set_limits(PLimitReset, VarFloorReset, VarCeilReset);
-      1: set_limits(PLimitReset, 32'(env.prng.range('h6000, 'h8400)), VarCeilReset);
+      0: set_divergence_limits(P_LIMIT_RESET, VAR_FLOOR_RESET, VAR_CEIL_RESET);
+      1: set_divergence_limits(P_LIMIT_RESET, 32'(env.prng.range('h6000, 'h8400)), VAR_CEIL_RESET);
       2:
-      set_limits(INIT_DELTA_RESET + 32'(env.prng.range(0, 'h40000)), VarFloorReset, VarCeilReset);
-      default: set_limits(PLimitReset, VarFloorReset, 32'(env.prng.range('h2000, 'h9000)));
+      set_divergence_limits(INIT_DELTA_RESET + 32'(env.prng.range(0, 'h40000)), VAR_FLOOR_RESET,
+                            VAR_CEIL_RESET);
+      default:
+      set_divergence_limits(P_LIMIT_RESET, VAR_FLOOR_RESET, 32'(env.prng.range('h2000, 'h9000)));
     endcase
   endtask
 
@@ -1854,13 +1795,13 @@ class bhr_test_stats_random extends bhr_adapt_test;
     bhr_adapt_counts expected = new();
     longint candidates = 0;
     wait_quiet();
-    reg_write(AdaptCtrlAddr, ctrl);
-    erase_bits(sector, 300, 700);
+    reg_write(REG_ADAPT_CTRL, ctrl);
+    bhr_env::erase_bits(sector, 300, 700);
     for (int k = 1100; k < 1300; k += 7) set_sample(sector, k, (k % 2 == 0) ? 127 : -128);
     send(sector);
     wait_first_beat(sector);
     env.wait_cycles(env.prng.range(150, 400));
-    clear = env.apb.post(1, 16'(REG_CMD), 32'(1) << CmdClearStats);
+    clear = env.apb.post(1, 16'(REG_CMD), 32'(1) << CMD_CLEAR_STATS);
     while (!clear.done) @(negedge vif.clk_i);
     wait_quiet();
     read_counts(seen);
@@ -1879,7 +1820,13 @@ class bhr_test_stats_random extends bhr_adapt_test;
   // Reset in mid-traffic, with statistics read from the first cycle after it
   task reset_with_reads();
     bhr_apb_item reads[$];
-    int addrs[5] = '{SectorCountAddr, QualityAddr, ErasedCountAddr, HoldSkipAddr, QualityBitsAddr};
+    int addrs[5] = '{
+        REG_SECTOR_COUNT,
+        REG_QUALITY,
+        REG_ERASED_COUNT,
+        REG_HOLD_SKIP_COUNT,
+        REG_QUALITY_BITS
+    };
     send(env.new_sector(900));
     send(env.new_sector(900));
     env.wait_cycles(env.prng.range(300, 900));
@@ -1947,7 +1894,7 @@ class bhr_test_status_queue_full extends bhr_adapt_test;
     bit passes[2][6] = '{'{1, 0, 0, 1, 1, 0}, '{1, 0, 0, 1, 1, 0}};
     attach_log();
     wait_init_done();
-    set_adaptation(1, 0);
+    enable_adaptation(1, 0);
     for (int round = 0; round < 2; round++) begin
       bhr_sector first = kind_sector(2200, DataNoDoubleOne, 1, 1);
       bhr_sector second = kind_sector(2200, DataNoDoubleZero, 2, 1);
