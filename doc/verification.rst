@@ -454,7 +454,7 @@ Adaptation tests
 
 The adaptation tests drive training and decision-directed sectors with adaptation enabled, return decoder statuses, and access the bank and the statistics while the block adapts. The model checks every LLR, register read, counter, entry state and bank value as usual. On top of that, each test checks the outcome that defines it, computed from *Interface specification* and never read from the design: a counter that must move by an exact amount, an entry that must be dirty for a given tag, or a committed bank that must equal a snapshot read earlier. A failed check is printed as a mismatch that starts with ``check failed``.
 
-The tests share a base class (``bhr_adapt_test`` in ``dv/tb/bhr_tb_adapt_tests.svh``). It builds sectors from chosen data (random, all zeros, all ones, or with no two equal bits in a row, which confines a sector to 13 of the 32 patterns), reads the whole bank with its entry states, and reads every counter. It also logs the cycle of every output transfer, so that a test can replay the issue rule of *Interface specification*, section *Issue*, or aim an APB access at the cycle in which a known candidate is checked. Between phases a test waits for the block to go quiet and then 120 cycles more, so that every status, count and quality figure has settled.
+The tests share a base class (``bhr_adapt_test`` in ``dv/tb/bhr_tb_adapt_tests.svh``). It builds sectors from chosen data (random, all zeros, all ones, or with no two ones, or no two zeros, in a row, which confines a sector to 13 of the 32 patterns), reads the whole bank with its entry states, and reads every counter. It also logs the cycle of every output transfer, so that a test can replay the issue rule of *Interface specification*, section *Issue*, or aim an APB access at the cycle in which a known candidate is checked. Between phases a test waits for the block to go quiet and then 120 cycles more, so that every status, count and quality figure has settled.
 
 .. list-table::
    :header-rows: 1

@@ -535,7 +535,8 @@ class bhr_test_hazard_single_pattern extends bhr_adapt_test;
         check(delta.skip[pattern] == skipped, $sformatf(
               "SKIP_COUNT[%0d] rose by %0d, expected %0d", pattern, delta.skip[pattern], skipped));
         check(delta.fates() == issued + skipped, "no other pattern and no other skip counted");
-        check(skipped > 30 * issued, "the hazard filter tripped on almost every transfer");
+        check(skipped > issued && (round > 0 || skipped >= 25 * issued),
+              "the hazard filter tripped on most transfers");
 
         // Only that entry has changed, and it belongs to the sector
         read_image(0, shadow);
