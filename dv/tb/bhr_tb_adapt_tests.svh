@@ -236,6 +236,14 @@ class bhr_adapt_test extends bhr_test;
     while (transfers.beats_out(plan) < count) @(negedge vif.clk_i);
   endtask
 
+  // Step to the monitor's sample point of a given cycle
+  task wait_until_cycle(longint cycle);
+    do begin
+      @(negedge vif.clk_i);
+      #(SAMPLE_DELAY + 1);
+    end while (env.cycle < cycle);
+  endtask
+
   task wait_first_beat(bhr_sector plan);
     forever begin
       bhr_sector_record open = env.scoreboard.open_record;
@@ -897,6 +905,58 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
     reg_write(REG_CMD, 32'h2);
     env.status.push(6, 1, 0);
     wait_quiet();
+
+    // A pass for the owner meeting a firmware write to the same entry
+    for (int offset = -3; offset <= 3; offset++) begin
+      bhr_sector sector = kind_sector(400, DataRandom, 12, 1);
+      bhr_bank_image start;
+      bhr_bank_image owned;
+      bhr_bank_image active;
+      bhr_bank_image after;
+      int pattern = -1;
+      int field = env.prng.range(0, NUM_FIELDS - 1);
+      logic [31:0] value = random_field(field);
+      logic [31:0] expected;
+      read_image(1, start);
+      send(sector);
+      wait_quiet();
+      read_image(0, owned);
+      for (int candidate = 0; candidate < NPAT && pattern < 0; candidate++) begin
+        if (owned.owned_by(candidate, 12) && !owned.same_entry(candidate, start))
+          pattern = candidate;
+      end
+      check(pattern >= 0, "the sector left a changed entry");
+      if (pattern < 0) continue;
+      $display("[%0d] pass for tag 12 sent %0d cycles %s a write to its entry %0d", env.cycle,
+               offset < 0 ? -offset : offset, offset < 0 ? "before" : "after or with", pattern);
+      wait_until_cycle(env.cycle + 1);
+      if (offset < 0) env.status.push(12, 1, 0);
+      else void'(env.apb.post(1, 16'(shadow_addr(pattern, field)), value));
+      wait_until_cycle(env.cycle + (offset < 0 ? -offset : offset));
+      if (offset < 0) void'(env.apb.post(1, 16'(shadow_addr(pattern, field)), value));
+      else env.status.push(12, 1, 0);
+      wait_quiet();
+
+      // Firmware data stays out of the active copy until its commit
+      read_image(1, active);
+      check(active.same_entry(pattern, start) || active.same_entry(pattern, owned), $sformatf(
+            "active entry %0d holds either copy before the commit", pattern));
+      check(active.dirty(pattern) && active.states[pattern][2], $sformatf(
+            "entry %0d dirty and owned by firmware after its write", pattern));
+      reg_write(REG_CMD, 32'h2);
+      read_image(1, after);
+      for (int other = 0; other < NUM_FIELDS; other++) begin
+        expected = active.fields[pattern][other];
+        if (other == field) expected = written_image(field, expected, value, 4'hF);
+        check(after.fields[pattern][other] == expected, $sformatf(
+              "field %0d of entry %0d after the commit reads %08h, expected %08h",
+              other,
+              pattern,
+              after.fields[pattern][other],
+              expected
+              ));
+      end
+    end
 
     // Controls written during a sector act from the next sector
     $display("[%0d] VAR_CEIL of 0 written during a sector", env.cycle);
@@ -1959,6 +2019,28 @@ class bhr_test_status_queue_full extends bhr_adapt_test;
       foreach (outcome[tag]) begin
         if (outcome[tag]) check(changed.exists(tag), $sformatf("tag %0d committed changes", tag));
       end
+    end
+
+    // A status accepted in the cycles around its sector's end, three cycles after its last beat
+    for (int delay = 1; delay <= 6; delay++) begin
+      bhr_sector sector = kind_sector(300, DataRandom, 6, 1);
+      bhr_adapt_counts prior;
+      bhr_adapt_counts now;
+      bhr_bank_image states = new();
+      longint last;
+      read_counts(prior);
+      send(sector);
+      while (transfers.beats_out(sector) < sector.beats) wait_until_cycle(env.cycle + 1);
+      last = transfers.by_plan[sector.id].out_cycle[sector.beats-1];
+      wait_until_cycle(last + delay - 1);
+      env.status.push(6, delay % 2, 0);
+      wait_quiet();
+      read_counts(now);
+      read_states(states);
+      $display("[%0d] status offered %0d cycles after the last beat: %0d entries of tag 6 left",
+               env.cycle, delay, states.owned_count(6));
+      check(states.owned_count(6) == 0 && now.minus(prior).dropped == 0, $sformatf(
+            "status offered %0d cycles after the last beat applied to its sector", delay));
     end
     read_bank();
   endtask
