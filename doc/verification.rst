@@ -479,8 +479,8 @@ The tests share a base class (``bhr_adapt_test`` in ``dv/tb/bhr_tb_adapt_tests.s
      - A sector detected again under the same tag. A fail applied before the retry and a fail accepted before the retry starts each leave the retry's pass to commit its own changes. A fail accepted after the retry starts covers both, and the pass that follows is dropped.
      - statuses shared by sectors of one tag
    * - ``apb_bank_during_adaptation``
-     - Shadow writes and reads aimed at the pattern of a transfer's candidate, set up from the cycle after the transfer to 41 cycles later, so that the access is pending in the cycle of the check or waits for the update in flight. Each written entry must stay dirty and owned by firmware with the written value, and ``HOLD_SKIP_COUNT``, ``OWNER_SKIP_COUNT`` and ``FW_TOOK_COUNT`` must move. ``VAR_CEIL``, ``ADAPT_CTRL`` and ``P_LIMIT`` written during a sector take effect from the next sector only.
-     - APB writes during a sector
+     - Shadow writes and reads aimed at the pattern of a transfer's candidate, set up from the cycle after the transfer to 41 cycles later, so that the access is pending in the cycle of the check or waits for the update in flight. Each written entry must stay dirty and owned by firmware with the written value, and ``HOLD_SKIP_COUNT``, ``OWNER_SKIP_COUNT`` and ``FW_TOOK_COUNT`` must move. A pass for the owning tag is sent from three cycles before to three cycles after a write to one of its entries. The active copy must hold one of the two copies until ``CMD.FW_COMMIT``, which must then make it the copy read before the commit plus the written field. ``VAR_CEIL``, ``ADAPT_CTRL`` and ``P_LIMIT`` written during a sector take effect from the next sector only.
+     - APB writes during a sector, a status meeting a bank write
    * - ``init_with_updates_in_flight``
      - ``CMD.INIT`` (also together with ``CMD.CLEAR_STATS``) during a training sector with updates in flight. ``DISCARD_COUNT`` counts at least the entries the sector had dirty, the active copy holds the initial values from the new target, also after a fail, and only a later pass changes it.
      - initialization with updates in flight
@@ -506,7 +506,7 @@ The tests share a base class (``bhr_adapt_test`` in ``dv/tb/bhr_tb_adapt_tests.s
      - Batches of random sectors with erasures, clips, limits that make some updates diverge, and random statuses, with every statistic and quality register read during the sectors. After each batch, ``SECTOR_COUNT``, ``ERASED_COUNT`` and ``CLIP_COUNT`` must equal the accepted traffic, the update and skip counters must add up to the candidates that the eligibility rule chooses, and the quality registers must match the last sector. ``CMD.CLEAR_STATS`` then completes in the cycle of an erased beat, and the counts must keep exactly the events of the three cycles before it and later. A reset in mid-traffic is followed by statistic reads from its first cycle.
      - clear in the cycle of an event
    * - ``status_queue_full``
-     - Six statuses for tags whose sectors are still in the block. ``status_ready_o`` must go low and ``STATUS_LEVEL`` must read 4. The first status of each tag decides its entries, and the four after them are dropped.
-     - full status queue
+     - Six statuses for tags whose sectors are still in the block. ``status_ready_o`` must go low and ``STATUS_LEVEL`` must read 4. The first status of each tag decides its entries, and the four after them are dropped. A status offered one to six cycles after its sector's last output beat, around the cycle the sector ends, must then be applied to that sector.
+     - full status queue, a status accepted as its sector ends
 
 The tests run on seeds 41 to 55 in ``dv/tests.mk``. ``decoder_latency_statuses`` takes ``+SECTORS`` for its number of sectors and ``stats_random`` for the sectors of each batch.
