@@ -238,10 +238,10 @@ class bhr_adapt_test extends bhr_test;
 
   // Step to the monitor's sample point of a given cycle
   task wait_until_cycle(longint cycle);
-    do begin
+    while (env.cycle < cycle) begin
       @(negedge vif.clk_i);
       #(SAMPLE_DELAY + 1);
-    end while (env.cycle < cycle);
+    end
   endtask
 
   task wait_first_beat(bhr_sector plan);
