@@ -140,24 +140,15 @@ class bhr_adapt_test extends bhr_test;
   localparam int DataNoDoubleZero = 4;
 
   bhr_transfer_log transfers;
-  int checks_failed;
 
   function void check(bit condition, string what);
-    if (!condition) begin
-      checks_failed++;
-      env.scoreboard.error($sformatf("check failed: %s", what));
-    end
+    if (!condition) env.scoreboard.error($sformatf("check failed: %s", what));
   endfunction
 
   function void attach_log();
     transfers = new(env);
     env.scoreboard.beat_checks.push_back(transfers);
   endfunction
-
-  // Register helpers
-  task read_value(int addr, output logic [31:0] value);
-    reg_read(addr, value);
-  endtask
 
   static function logic [31:0] adapt_ctrl(bit train, bit dd, int forget = 8, int threshold = 8,
                                           int margin = 4);
@@ -174,28 +165,28 @@ class bhr_adapt_test extends bhr_test;
     logic [31:0] value;
     counts = new();
     for (int pattern = 0; pattern < NPAT; pattern++) begin
-      read_value(UPDATE_COUNT_BASE + 4 * pattern, value);
+      reg_read(UPDATE_COUNT_BASE + 4 * pattern, value);
       counts.update[pattern] = value;
-      read_value(SKIP_COUNT_BASE + 4 * pattern, value);
+      reg_read(SKIP_COUNT_BASE + 4 * pattern, value);
       counts.skip[pattern] = value;
     end
-    read_value(REG_OWNER_SKIP_COUNT, value);
+    reg_read(REG_OWNER_SKIP_COUNT, value);
     counts.owner_skip = value;
-    read_value(REG_HOLD_SKIP_COUNT, value);
+    reg_read(REG_HOLD_SKIP_COUNT, value);
     counts.hold_skip = value;
-    read_value(REG_DIVERGE_COUNT, value);
+    reg_read(REG_DIVERGE_COUNT, value);
     counts.diverge = value;
-    read_value(REG_DISCARD_COUNT, value);
+    reg_read(REG_DISCARD_COUNT, value);
     counts.discard = value;
-    read_value(REG_DROPPED_COUNT, value);
+    reg_read(REG_DROPPED_COUNT, value);
     counts.dropped = value;
-    read_value(REG_FW_TOOK_COUNT, value);
+    reg_read(REG_FW_TOOK_COUNT, value);
     counts.fw_took = value;
-    read_value(REG_ERASED_COUNT, value);
+    reg_read(REG_ERASED_COUNT, value);
     counts.erased = value;
-    read_value(REG_CLIP_COUNT, value);
+    reg_read(REG_CLIP_COUNT, value);
     counts.clipped = value;
-    read_value(REG_SECTOR_COUNT, value);
+    reg_read(REG_SECTOR_COUNT, value);
     counts.sectors = value;
   endtask
 
@@ -203,14 +194,14 @@ class bhr_adapt_test extends bhr_test;
     logic [31:0] value;
     sum = 0;
     for (int pattern = 0; pattern < NPAT; pattern++) begin
-      read_value(UPDATE_COUNT_BASE + 4 * pattern, value);
+      reg_read(UPDATE_COUNT_BASE + 4 * pattern, value);
       sum += value;
     end
   endtask
 
   task read_states(bhr_bank_image image);
     for (int pattern = 0; pattern < NPAT; pattern++) begin
-      read_value(ENTRY_STATE_BASE + 4 * pattern, image.states[pattern]);
+      reg_read(ENTRY_STATE_BASE + 4 * pattern, image.states[pattern]);
     end
   endtask
 
@@ -220,8 +211,8 @@ class bhr_adapt_test extends bhr_test;
     read_states(image);
     for (int pattern = 0; pattern < NPAT; pattern++) begin
       for (int field = 0; field < NUM_FIELDS; field++) begin
-        read_value(active ? active_addr(pattern, field) : shadow_addr(pattern, field),
-                   image.fields[pattern][field]);
+        reg_read(active ? active_addr(pattern, field) : shadow_addr(pattern, field),
+                 image.fields[pattern][field]);
       end
     end
   endtask
@@ -587,7 +578,7 @@ class bhr_test_fail_after_next_started extends bhr_adapt_test;
       send(first);
       send(second);
       wait_transfers(second, 300 + 300 * round);
-      read_value(REG_OWNER_SKIP_COUNT, owner_skips);
+      reg_read(REG_OWNER_SKIP_COUNT, owner_skips);
       check(owner_skips > prior.owner_skip,
             "candidates of the second sector skipped on entries of the first");
       $display("[%0d] fail of tag 1 after %0d transfers of the second sector", env.cycle,
@@ -840,7 +831,7 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
     logic [31:0] diverge_before;
     logic [31:0] diverge_after;
     longint at_start;
-    read_value(REG_DIVERGE_COUNT, diverge_before);
+    reg_read(REG_DIVERGE_COUNT, diverge_before);
     read_update_sum(at_start);
     send(sector);
     wait_transfers(sector, sector.beats / 3);
@@ -848,7 +839,7 @@ class bhr_test_apb_bank_during_adaptation extends bhr_adapt_test;
     read_update_sum(at_write);
     wait_quiet();
     read_update_sum(updates);
-    read_value(REG_DIVERGE_COUNT, diverge_after);
+    reg_read(REG_DIVERGE_COUNT, diverge_after);
     later_updates = updates - at_write;
     updates = updates - at_start;
     divergences = diverge_after - diverge_before;
@@ -1155,7 +1146,7 @@ class bhr_test_divergence_clean_and_dirty extends bhr_adapt_test;
     $display("[%0d] %s: %s", env.cycle, what, delta.describe());
     check(delta.update_sum() > 0 && delta.diverge == delta.update_sum(), $sformatf(
           "%s: every update diverges", what));
-    read_value(REG_ERROR, error_value);
+    reg_read(REG_ERROR, error_value);
     check(error_value[ERROR_DIVERGENCE], "ERROR.DIVERGENCE set");
     read_image(0, result);
     check_diverged(what, delta, source, result, delta_value);
@@ -1179,7 +1170,7 @@ class bhr_test_divergence_clean_and_dirty extends bhr_adapt_test;
     env.status.push(9, 0, 0);
     wait_quiet();
     reg_write(REG_ERROR, 32'(1) << ERROR_DIVERGENCE);
-    read_value(REG_ERROR, error_value);
+    reg_read(REG_ERROR, error_value);
     check(!error_value[ERROR_DIVERGENCE], "ERROR.DIVERGENCE cleared by a write of 1");
 
     $display("[%0d] P_LIMIT of 0", env.cycle);
@@ -1251,7 +1242,7 @@ class bhr_test_fail_then_field_write extends bhr_adapt_test;
         for (int other = 0; other < NUM_FIELDS; other++) begin
           expected = start.fields[pattern][other];
           if (other == field) expected = written_image(field, expected, value, strb);
-          read_value(shadow_addr(pattern, other), seen);
+          reg_read(shadow_addr(pattern, other), seen);
           check(seen == expected, $sformatf(
                 "shadow field %0d of entry %0d reads %08h, expected %08h (committed %08h, left %08h)",
                 other,
@@ -1727,9 +1718,9 @@ class bhr_test_stats_random extends bhr_adapt_test;
       sum += record.expected.app_magnitude[k];
       below += (record.expected.app_magnitude[k] < low_thresh);
     end
-    read_value(REG_QUALITY, quality);
-    read_value(REG_QUALITY_LOW, low);
-    read_value(REG_QUALITY_BITS, count);
+    reg_read(REG_QUALITY, quality);
+    reg_read(REG_QUALITY_LOW, low);
+    reg_read(REG_QUALITY_BITS, count);
     check(
         quality[4] && int'(quality[3:0]) == record.tag && quality[25:16] == 10'((16 * sum) / bits),
         $sformatf(
@@ -1989,7 +1980,7 @@ class bhr_test_status_queue_full extends bhr_adapt_test;
         end
       end
       while (!env.status.idle()) begin
-        read_value(REG_STATUS, status_value);
+        reg_read(REG_STATUS, status_value);
         if (int'(status_value[3:1]) > most_queued) most_queued = int'(status_value[3:1]);
       end
       wait_quiet();
