@@ -142,7 +142,11 @@ class bhr_adapt_test extends bhr_test;
   bhr_transfer_log transfers;
 
   function void check(bit condition, string what);
-    if (!condition) env.scoreboard.error($sformatf("check failed: %s", what));
+    if (condition) return;
+
+    // Print every failed check, also past the scoreboard's report limit
+    env.scoreboard.errors++;
+    $display("MISMATCH [%s seed %0d cycle %0d] check failed: %s", name, seed, env.cycle, what);
   endfunction
 
   function void attach_log();
