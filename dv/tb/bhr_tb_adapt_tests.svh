@@ -1055,9 +1055,10 @@ class bhr_test_init_with_updates_in_flight extends bhr_adapt_test;
       reg_write(REG_CMD, (round == 0) ? 32'h1 : 32'h9);
       wait_init_done();
       read_counts(now);
-      $display("[%0d] pass done: %s", env.cycle, now.minus(prior).describe());
+
       // The second round clears the statistics with the command, ahead of the pass
       if (round == 1) prior = new();
+      $display("[%0d] pass done: %s", env.cycle, now.minus(prior).describe());
       check(now.minus(prior).discard >= dirty_before && now.minus(prior).discard <= NPAT,
             "DISCARD_COUNT counts the entries the sector had dirty");
       check(now.minus(prior).hold_skip > 0, "candidates skipped during the initialization pass");
@@ -1762,8 +1763,8 @@ class bhr_test_stats_random extends bhr_adapt_test;
     end
   endtask
 
-  // Random controls, sometimes with limits that make some updates diverge
-  task random_adaptation(output logic [31:0] ctrl, output int low_thresh);
+  // Random controls, and limits that make some updates diverge in three batches of four
+  task random_adaptation(int number, output logic [31:0] ctrl, output int low_thresh);
     ctrl = adapt_ctrl(
         env.prng.chance(
             80
@@ -1784,9 +1785,7 @@ class bhr_test_stats_random extends bhr_adapt_test;
     random_controls();
     reg_write(REG_ADAPT_CTRL, ctrl);
     reg_write(REG_QUALITY_CTRL, 32'(low_thresh));
-    case (env.prng.range(
-        0, 3
-    ))
+    case (number % 4)
       0: set_divergence_limits(P_LIMIT_RESET, VAR_FLOOR_RESET, VAR_CEIL_RESET);
       1: set_divergence_limits(P_LIMIT_RESET, 32'(env.prng.range('h6000, 'h8400)), VAR_CEIL_RESET);
       2:
@@ -1806,7 +1805,7 @@ class bhr_test_stats_random extends bhr_adapt_test;
     bhr_adapt_counts expected = new();
     longint candidates = 0;
     wait_quiet();
-    random_adaptation(ctrl, low_thresh);
+    random_adaptation(number, ctrl, low_thresh);
     clear_stats();
     read_counts(seen);
     check(
@@ -2011,7 +2010,7 @@ class bhr_test_status_queue_full extends bhr_adapt_test;
           changed[tag]++;
         end
       end
-      foreach (outcome[tag]) begin
+      for (int tag = 1; tag <= 2; tag++) begin
         if (outcome[tag]) check(changed.exists(tag), $sformatf("tag %0d committed changes", tag));
       end
     end
