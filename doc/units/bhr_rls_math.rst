@@ -224,7 +224,7 @@ The unit testbench (``dv/unit/rls_math``) holds its own reference of *RLS arithm
    * - ``rls_math_stream``
      - 200,000 updates back to back in every cycle
    * - ``rls_math_corners``
-     - Every K with realistic, s < 0, saturated and zero-regressor updates. Each cause of divergence alone. Saturation of both P x and both gains. Samples at the rails, P at its maximum, negative P12, taps near plus and minus one, d with its msb at 27 and at 39. Rounding ties of x, e and the P products, and a P product one below its tie. Results exactly on and next to every divergence threshold. A reset with updates in flight and an update in the first cycle after it
+     - Every K with realistic, s < 0, saturated and zero-regressor updates. Each cause of divergence alone. Saturation of both P x and both gains. Gains that saturate within 2^22 of 2^32, with K = 6, an indefinite P and a regressor on its null cone, which the test finds by drawing up to 4,000 candidates and keeping the first that its reference marks: taken modulo 2^32, such gains would barely move the taps and P and the update would be kept, where the specification requires the divergence write. Samples at the rails, P at its maximum, negative P12, taps near plus and minus one, d with its msb at 27 and at 39. Rounding ties of x, e and the P products, and a P product one below its tie. Results exactly on and next to every divergence threshold. A reset with updates in flight and an update in the first cycle after it
 
 A corners run fails when any of its corners was never reached, and every run fails when an update never comes out.
 

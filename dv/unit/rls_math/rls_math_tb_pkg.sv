@@ -20,6 +20,7 @@ package rls_math_tb_pkg;
   localparam int SampleMax = (1 << (SAMPLE_W - 1)) - 1;
   localparam longint RealisticP = 64'sd1 << 25;
   localparam longint RealisticVar = 130 * 256;
+  localparam longint GainWrapNear = 64'sd1 << 22;
 
   // Corners an update can reach
   typedef enum int {
@@ -38,6 +39,7 @@ package rls_math_tb_pkg;
     CORNER_PI2_SATURATED,
     CORNER_GAIN1_SATURATED,
     CORNER_GAIN2_SATURATED,
+    CORNER_GAIN_WRAP,
     CORNER_MSB_LOW,
     CORNER_MSB_HIGH,
     CORNER_SAMPLE_RAIL,
@@ -179,6 +181,7 @@ package rls_math_tb_pkg;
         longint d;
         longint r;
         longint h;
+        longint g_raw[1:2];
         longint g[1:2];
         longint tap[1:2];
         longint p1[3];
@@ -195,10 +198,17 @@ package rls_math_tb_pkg;
         r = recip(index);
         h = msb + k - 28;
         entry.msb = msb;
-        g[1] = sat((pi1 * r + (64'sd1 << (h - 1))) >>> h, Int32Min, Int32Max);
-        g[2] = sat((pi2 * r + (64'sd1 << (h - 1))) >>> h, Int32Min, Int32Max);
+        g_raw[1] = (pi1 * r + (64'sd1 << (h - 1))) >>> h;
+        g_raw[2] = (pi2 * r + (64'sd1 << (h - 1))) >>> h;
+        g[1] = sat(g_raw[1], Int32Min, Int32Max);
+        g[2] = sat(g_raw[2], Int32Min, Int32Max);
         entry.corner[CORNER_GAIN1_SATURATED] = g[1] == Int32Min || g[1] == Int32Max;
         entry.corner[CORNER_GAIN2_SATURATED] = g[2] == Int32Min || g[2] == Int32Max;
+
+        // Mark a saturated gain when both gains lie within 2^22 of a multiple of 2^32, where gains
+        // taken modulo 2^32 would barely move the taps and P
+        entry.corner[CORNER_GAIN_WRAP] = (entry.corner[CORNER_GAIN1_SATURATED] ||
+            entry.corner[CORNER_GAIN2_SATURATED]) && near_wrap(g_raw[1]) && near_wrap(g_raw[2]);
 
         // Taps
         for (int j = 1; j <= 2; j++) begin
@@ -307,6 +317,12 @@ package rls_math_tb_pkg;
       return entry;
     endfunction
 
+    // A value within GainWrapNear of a multiple of 2^32
+    static function bit near_wrap(longint value);
+      longint low = longint'(int'(value));
+      return low < GainWrapNear && low > -GainWrapNear;
+    endfunction
+
     // A product whose rounding to 2^-24 meets a tie, or falls one short of it
     static function bit rounds_at(longint product, longint offset);
       return (product & ((64'sd1 << 24) - 1)) == offset;
@@ -345,6 +361,7 @@ package rls_math_tb_pkg;
     localparam int ReportLimit = 20;
     localparam int StopLimit = 1000;
     localparam int ProgressInterval = 5000;
+    localparam int GainWrapAttempts = 4000;
 
     virtual rls_math_if #(.SIDE_W(SideW)) bus;
     string name;
@@ -707,6 +724,44 @@ package rls_math_tb_pkg;
       return in;
     endfunction
 
+    // Saturated gains near 2^32, from a regressor on the null cone of an indefinite P
+    // With A = B + D, C = B - D + u for a small u >= 0, x1 = x and x2 = -x, s = x (pi1 - pi2) is
+    // small and not negative, so with K = 6 the msb of d is 27, R is 130 and h is 5. D near
+    // 2^49 / (130 x) then puts pi1 and pi2 near 2^37 / 130 and both gains near 2^32. The search
+    // draws x, B and D around these values and keeps the first candidate that the reference marks
+    // as the corner.
+    function rls_input_t gain_wrap();
+      rls_input_t  in;
+      rls_expect_t result;
+      for (int attempt = 0; attempt < GainWrapAttempts; attempt++) begin
+        longint x = rng.range(5000, 7500);
+        longint b = rng.range(1_300_000_000, 1_700_000_000);
+        longint base = ((64'sd1 << 37) / 130) * 4096 / x;
+        longint d = base + base * rng.range(-4096, 4096) / (64'sd1 << 20);
+        in = realistic();
+        in.k = 6;
+        in.cfg.p_limit = RLS_P_W'(PFieldMax);
+        in.state.t1 = '0;
+        in.state.t2 = '0;
+        in.state.p11 = RLS_P_W'(b + d);
+        in.state.p12 = RLS_P_W'(b);
+        in.state.p22 = RLS_P_W'(b - d + rng.range(0, 4000));
+        in.y[1] = rng.range(-32, 32);
+        in.y[2] = rng.range(-32, 32);
+        place_regressor(in, 0, 0);
+        place_regressor(in, 1, int'(x));
+        place_regressor(in, 2, -int'(x));
+        result = rls_reference::update(in);
+        if (result.corner[CORNER_GAIN_WRAP]) begin
+          $display("  candidate %0d: x1=%0d x2=%0d s=%0d source %s", attempt + 1, x, -x, result.s,
+                   state_text(in.state));
+          return in;
+        end
+      end
+      $display("no gain near 2^32 found in %0d candidates", GainWrapAttempts);
+      return in;
+    endfunction
+
     // d at its bottom: s = 0
     function rls_input_t zero_regressor();
       rls_input_t in = realistic();
@@ -876,6 +931,8 @@ package rls_math_tb_pkg;
       repeat (100) send(pi_saturation());
       repeat (100) send(gain_saturation(1));
       repeat (100) send(gain_saturation(2));
+      $display("corner: saturated gains near 2^32");
+      repeat (20) send(gain_wrap());
       $display("corner: rails, largest P, negative P12");
       repeat (400) send(rails());
       $display("corner: rounding ties");
