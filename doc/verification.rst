@@ -89,13 +89,13 @@ A test prints each phase and, every ten sectors, the sectors, beats and mismatch
 Writing a test
 ~~~~~~~~~~~~~~
 
-A test class extends ``bhr_test`` and fills in ``body()``. The base class resets the block, runs the body, drains the traffic, reads every register at a quiet point and prints the verdict. Every APB access a test makes is compared by the scoreboard, so a test only drives traffic and, where a corner must be reached, calls ``require()``. These helpers serve adaptation tests:
+A test class extends ``bhr_test`` and fills in ``body()``. The base class resets the block, runs the body, drains the traffic, reads every register at a quiet point and prints the verdict. Every APB access a test makes is compared by the scoreboard, so a test only drives traffic and, where a corner must be reached, calls ``require()``. These tasks and functions serve adaptation tests:
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
-   * - Helper
+   * - Task or function
      - Action
    * - ``enable_adaptation(train_en, dd_en, forget_k, threshold, margin)``, ``disable_adaptation()``
      - Write ``ADAPT_CTRL``

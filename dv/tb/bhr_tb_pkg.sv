@@ -1140,7 +1140,7 @@ package bhr_tb_pkg;
       end
     endfunction
 
-    // Model state at the present, for the tests' helpers
+    // Model state at the present, for tests
     function bit model_quiet();
       return timeline_cycle == observed_cycle && block.quiet() && input_log.size() == 0 &&
           output_log.size() == 0 && status_log.size() == 0 && apb_log.size() == 0;
