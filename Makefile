@@ -239,7 +239,7 @@ adaptation: $(RTL_LIST)
 # concurrent assertions.
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_SBY = $(sort $(wildcard formal/*.sby))
 FORMAL_SIM_DIR := $(FORMAL_DIR)/sim/$(SIM)
 FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \

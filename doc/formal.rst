@@ -25,7 +25,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - ``SEED``
      - Seed of the simulator runs
 
-Every task stops after 290 seconds and then fails. With two jobs the proofs take 15 to 19 minutes, depending on the load of the machine. The issue and bank proofs add about a minute.
+Every task of the recursion engine and merge proofs stops after 900 seconds, and every issue and bank task after 290 seconds, and then fails. The limits were raised from 290 seconds because five backward-engine tasks and the full-size merge check ran past it on a loaded machine. ``make formal`` runs ``FORMAL_JOBS`` tasks at once (``JOBS`` by default). With two jobs the proofs take 15 to 19 minutes, depending on the load of the machine, and the issue and bank proofs add about a minute.
 
 Recursion engine
 ----------------

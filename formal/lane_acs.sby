@@ -33,7 +33,7 @@ engine: mode prove
 engine: depth 2
 cover: mode cover
 cover: depth 12
-timeout 290
+timeout 900
 
 [engines]
 smtbmc bitwuzla

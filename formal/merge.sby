@@ -9,7 +9,7 @@ full: depth 68
 window8_bmc: depth 18
 window8_cover: depth 26
 cover: mode cover
-timeout 290
+timeout 900
 
 [engines]
 bmc: abc bmc3

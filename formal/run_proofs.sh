@@ -25,7 +25,7 @@ run_task() {
   work="$out_dir/$name"
   log="$out_dir/$name.log"
   start=$(date +%s)
-  (cd "$(dirname "$file")" && TMPDIR=/tmp timeout --kill-after=10 600 \
+  (cd "$(dirname "$file")" && TMPDIR=/tmp timeout --kill-after=10 1200 \
     "$sby" -f -d "$work" "$(basename "$file")" "$task") > "$log" 2>&1
   elapsed=$(( $(date +%s) - start ))
   verdict=$(head -n 1 "$work/status" 2>/dev/null | cut -d ' ' -f 1)
