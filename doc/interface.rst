@@ -317,7 +317,7 @@ Windows over APB
 
 The shadow window reads the shadow copy of a dirty entry and the active copy of a clean one, so it always shows the values that a commit would make active. The active window reads the active copy. A write through the shadow window is a read-modify-write of the whole entry: it reads the source copy as above, replaces the addressed field, writes the shadow copy, converts it, marks the entry dirty and makes firmware its owner. When a sector owned the entry, its pending change is discarded and counted in ``FW_TOOK_COUNT``.
 
-A bank window access (read or write) is pending from the cycle after the first cycle in which its transfer is selected (``psel_i`` high) while no initialization pass runs, up to and including the cycle in which it completes. While it is pending, no update issues and no status is applied (see `Adaptation`_). The access waits until no update is in flight before it reads the bank, so every update issued before it is already in the bank, and it acts on the bank as a whole in its completing cycle. Its ``pready_o`` wait is therefore bounded by ``ADAPT_FLIGHT`` plus ten cycles.
+A bank window access (a read of either window or a write of the shadow window, of fields 0 to 8) is pending from the cycle after the first cycle in which its transfer is selected (``psel_i`` high) while no initialization pass runs, up to and including the cycle in which it completes. While it is pending, no update issues and no status is applied (see `Adaptation`_). The access waits until no update is in flight before it reads the bank, so every update issued before it is already in the bank, and it acts on the bank as a whole in its completing cycle. Its ``pready_o`` wait is therefore bounded by ``ADAPT_FLIGHT`` plus ten cycles.
 
 Commands
 ~~~~~~~~
@@ -352,12 +352,12 @@ An initialization pass runs after every reset and on ``CMD.INIT``. It loads both
 
 The pass reads ``PR_TARGET``, ``INIT_VAR`` and ``INIT_DELTA`` in its first cycle (c+1 for a pass commanded in cycle c, before the drain), so a write to them during a pass takes effect at the next pass. During the pass ``s_axis_tready_o`` and ``status_ready_o`` are low, ``STATUS.INIT_BUSY`` reads 1, and APB accesses to the bank windows wait (``pready_o`` low) until the pass ends. Other registers remain accessible.
 
-The pass after reset holds ``STATUS.INIT_BUSY`` for 66 cycles. A pass commanded by ``CMD.INIT`` in cycle c first drains the adaptation pipeline: ``STATUS.INIT_BUSY`` is high in cycles c+1 to c + ``INIT_DRAIN`` + 66 (c+1 to c+106), no update issues in these cycles, and every update issued before c+1 reaches the bank before the pass writes it. The pass acts on the entry state in its last cycle. The entries that are dirty and owned by a sector at the start of that cycle are counted in ``DISCARD_COUNT``, and from the next cycle every entry holds the initial values, is clean, has select 0 and is owned by firmware. Statuses accepted before the command are still applied during the pass, against the entry state as it was, and the last cycle of the pass then overrides the state they changed. ``CMD.INIT`` written while a pass runs restarts it, drain included, from the cycle after the write.
+The pass after reset holds ``STATUS.INIT_BUSY`` for 66 cycles. A pass commanded by ``CMD.INIT`` in cycle c first drains the adaptation pipeline: ``STATUS.INIT_BUSY`` is high in cycles c+1 to c + ``INIT_DRAIN`` + 66 (c+1 to c+106), no update issues in these cycles, and every update issued before c+1 reaches the bank before the pass writes it. The pass acts on the entry state in its last cycle. The entries that are dirty and owned by a sector at the start of that cycle are counted in ``DISCARD_COUNT``, and from the next cycle every entry holds the initial values, is clean, has select 0 and is owned by firmware. Statuses accepted before the command are still applied during the pass, against the entry state as it was, and the last cycle of the pass then overrides the state they changed. ``CMD.INIT`` written while a pass runs restarts it, drain included, from the cycle after the write. Written in the last cycle of a pass, it lets that pass end as usual and starts a new one.
 
 Sector status
 -------------
 
-The decoder reports pass or fail for a sector tag on the status port. Accepted statuses enter a queue of four. ``status_ready_o`` is low while the queue is full, during reset and during an initialization pass. Statuses are applied in order, at most one a cycle:
+The decoder reports pass or fail for a sector tag on the status port. Accepted statuses enter a queue of four. ``status_ready_o`` is high exactly when no initialization pass runs and ``STATUS_LEVEL`` would read less than four, and low during reset. Statuses are applied in order, at most one a cycle:
 
 * pass for tag T: every entry that is dirty and owned by T flips its select bit and clears dirty;
 * fail for tag T: every entry that is dirty and owned by T clears dirty.
