@@ -1701,8 +1701,9 @@ class bhr_test_stats_random extends bhr_adapt_test;
           seen.fates(),
           candidates
           ));
-    check(seen.diverge <= seen.update_sum(), $sformatf("%s: no more divergences than updates", what
-          ));
+    // Allow for updates issued before a clear whose divergence counts after it
+    check(seen.diverge <= seen.update_sum() + bhr_model_pkg::ADAPT_WB_LAT, $sformatf(
+          "%s: no more divergences than updates and one write-back window", what));
     totals["divergences"] += seen.diverge;
     totals["skips"] += seen.skip_sum();
     totals["owner skips"] += seen.owner_skip;
