@@ -79,7 +79,7 @@ No clock uncertainty is set, so the slack below has no margin for the clock tree
 Results
 -------
 
-Every figure in this section was measured by ``make synth`` with the default settings (medium effort, speed goal) on the RTL of this release.
+Every figure in this section was measured by ``make synth`` with the default settings (medium effort, speed goal) on the RTL of this release, with the adaptation pipeline and the register block complete.
 
 .. list-table::
    :header-rows: 1
@@ -88,25 +88,25 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 640,680
+     - 844,240
    * - Registers
-     - 107,423
+     - 149,058
    * - Area
-     - 96,306 um\ :sup:`2`, macros included
+     - 125,369 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - -219.4 ps
+     - -180.2 ps
    * - Total negative slack, timing report
-     - -487,550 ps
+     - -96,228 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - -73 ps
-   * - Run time on 2 threads
-     - about 80 s of wall time
+     - +2 ps
+   * - Run time
+     - about 3 minutes of wall time
 
-The clock is not met. The timing report takes the clock as ideal and estimates each wire from its fan-out, and the synthesizer's own layout estimate is about 150 ps kinder. Both name the same paths.
+The clock is not met in the timing report, which takes the clock as ideal and estimates each wire from its fan-out. The synthesizer's own layout estimate meets it with 2 ps to spare. ``make synth SYNTH_EFFORT=high`` gives the same worst slack (-180.2 ps) and misses the layout estimate by 6 ps.
 
-Two rounds of RTL changes were made against the paths of the first run (worst slack -226.1 ps on 566,769 cells, at the older fixed point with 14-bit metrics). Every coefficient that a BMU pattern unit reads is now selected by the parity a stage before its use, the tap products are split into halves, the error is made positive before it is squared, the cap and the a-priori add are rebalanced over the last two stages, the LLR former's scaling multiply has a stage of its own, the recursion engines step from a chained start in a second ACS so that no start selection sits in the loop, the ingress registers its ring checks a cycle ahead, and the CSR counters register their steps. The ingress, the converter and the coefficient bank now pass with margin. The fixed-point study meanwhile widened the whitened error to five fraction bits and the metrics to 15 bits, which grew the BMU multiplies. What is left is listed below and in the known issues of the README.
+Three rounds of RTL changes were made against the failing paths. The first two are described in earlier releases of this page. In the third, every BMU product got a carry-save stage and a split carry chain (``BMU_LAT`` 9), the chained recursion engines start from a copy of the acquisition end state one cycle behind (``CHAIN_LAG``), the LLR former's scaling took ten stages, the merge got a third buffer per lane so that the credit loop has 63 cycles of margin, and the counters of the register block split their adds. The BMU, the ingress, the merge and the bank now pass in the whole design.
 
 Units
 ~~~~~
@@ -128,110 +128,130 @@ A path belongs to the unit in which it ends. Cells and area count every place of
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 10,516
-     - 2,557
-     - +141.2
-     - 12
-     - ``u_sched/next_pos_q`` to ``u_sched/next_pos_q``
+     - 10,859
+     - 2,604
+     - +156.9
+     - 14
+     - ``u_intake/wpos_q`` to ``u_sched/prev_age_q``
    * - BMU
      - ``bhr_bmu``
      - 8
      - 621,644
      - 87,737
-     - +97.4
+     - +90.3
      - 20
-     - ``u_pattern/error_q`` to ``u_pattern/square_sum_q`` (rows of the square)
-   * - Lane ACS
+     - ``u_pattern/error_q`` to ``u_pattern/square_sum_q``
+   * - Recursion engines
      - ``bhr_lane_acs``
      - 8
-     - 27,758
+     - 27,794
      - 4,604
-     - -160.1
-     - 26
+     - -170.0
+     - 27
      - ``u_lane/start_q[1]`` to ``g_stream[1].u_acs/metric_q`` (start select of F)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 17,570
-     - 2,866
-     - +131.8
-     - 25
-     - ``u_llr/min_zero_q`` to ``u_llr/ext_q``
-   * - Merge
-     - ``bhr_merge``
-     - 1
-     - 9,578
-     - 1,378
-     - +116.6
-     - 14
-     - ``u_merge/write_ptr_q`` to ``u_merge/g_buffer[1].odd_q``
-   * - Coefficient converter
-     - ``bhr_coef_conv``
-     - 1
-     - 1,182
-     - 174
-     - +379.6
-     - 15
-     - ``u_init/write_q`` to ``u_conv/rounded_q``
-   * - CSR
-     - ``bhr_csr``
-     - 1
-     - 687
-     - 139
-     - -40.1
-     - 29
-     - ``u_dropped_status_count/count_q`` to itself (32-bit increment)
+     - 19,342
+     - 3,157
+     - -39.7
+     - 24
+     - ``u_llr/min_one_q`` to ``u_llr/ext_q``
    * - Lane (whole)
      - ``bhr_lane``
      - 2
-     - 585,416
-     - 86,451
-     - -219.7
-     - 35
-     - as the BMU
+     - 675,984
+     - 98,075
+     - -170.0
+     - 27
+     - as the recursion engines
+   * - Merge
+     - ``bhr_merge``
+     - 1
+     - 42,439
+     - 6,277
+     - +213.2
+     - 14
+     - ``u_merge/write_ptr_q`` to ``g_buffer[0].even_q``
+   * - Adaptation pipeline
+     - ``bhr_rls``
+     - 1
+     - 58,580
+     - 8,947
+     - -180.2
+     - 27
+     - as the RLS arithmetic
+   * - RLS arithmetic
+     - ``bhr_rls_math``
+     - 1
+     - 56,123
+     - 8,559
+     - -180.2
+     - 27
+     - ``u_ride_gain/data_q`` to ``u_gain/u_recip/denominator_q``
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 31,887
-     - 6,162
-     - +77.5
-     - 17
-     - ``u_access/req_q`` to ``dirty_q``
+     - 33,565
+     - 6,419
+     - +303.0
+     - 19
+     - ``u_init/index_q`` to ``u_init/entry_q``
+   * - Coefficient converter
+     - ``bhr_coef_conv``
+     - 1
+     - 1,160
+     - 173
+     - +386.0
+     - 14
+     - ``u_init/write_q`` to ``u_conv/rounded_q``
+   * - Register block
+     - ``bhr_csr``
+     - 1
+     - 14,477
+     - 2,478
+     - -41.5
+     - 19
+     - ``u_stats/pattern_event_q`` to ``u_stats/pattern_count_q`` (shared per-pattern counter add)
 
-Levels count the cells of the path after the launching register, buffers included. The synthesizer builds most of these sums as chains of full adders. Every BMU product therefore takes two stages, a tree of 3:2 compressors that ends in a carry-save pair and then the carry chain of the pair, as *Branch metric unit*, section *Pipeline* describes. The BMU row was measured by ``make synth`` after that change, which took the BMU from 533,648 cells and -219.4 ps to the figures above. Alone with 16 pattern units (``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS= SYNTH_DIR=build/synth/bmu16``) it has 39,580 cells and a worst slack of +224.8 ps.
-
-The recursion engines, the LLR former and the merge meet the clock with a wide margin when each is synthesized alone, as the table below shows. In the whole design the synthesizer cannot reach the clock on the BMU paths, so it aims at the period that those paths reach and builds every other path only as fast as that aim needs. The engines' sums then become ripple chains behind a shared select, which is why ``u_acs/metric_q`` fails there. Their figures must be taken again once the BMU meets the clock.
+Levels count the cells of the path after the launching register, buffers included. Every unit that fails in the whole design meets the clock with a wide margin when it is synthesized alone, as the table below shows. In the whole design the synthesizer builds these paths as ripple chains behind shared selects, which is why the recursion engines, the RLS arithmetic and the shared per-pattern counter add of the register block fail there. Their figures are listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 16 16
+   :widths: 50 14 18
 
    * - Run
      - Cells
      - Worst setup slack, timing report (ps)
-     - Period, layout estimate (ps)
    * - ``make synth TOP=bhr_lane_acs SYNTH_UNITS=`` (forward, plain)
      - 6,193
      - +573.0
-     - 583
    * - The same with ``SYNTH_PARAMS=CHAINED=1`` (forward, chained)
      - 8,429
      - +491.1
-     - 688
    * - The same with ``SYNTH_PARAMS='BACKWARD=1 CHAINED=1'`` (backward, chained)
      - 8,475
      - +498.1
-     - 687
    * - ``make synth TOP=bhr_lane_llr SYNTH_UNITS=``
      - 14,278
      - +1071.5
-     - 527
    * - ``make synth TOP=bhr_merge SYNTH_UNITS=``
      - 44,050
      - +594.1
-     - 630
+   * - ``make synth TOP=bhr_rls_math SYNTH_UNITS=``
+     - 72,767
+     - +655
+   * - ``make synth TOP=bhr_csr SYNTH_UNITS=``
+     - 17,818
+     - +300
+   * - ``make synth TOP=bhr_coef SYNTH_UNITS=``
+     - 39,557
+     - +536
+   * - ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``
+     - 39,580
+     - +224.8
 
-The worst slack of a unit alone is on a path through its ports, which carry 30% of the period each. Inside a chained engine the longest path runs from its start register through its ACS into the metric register.
+The worst slack of a unit alone is on a path through its ports, which carry 30% of the period each.
 
 Failing ends
 ~~~~~~~~~~~~
@@ -245,12 +265,39 @@ Failing ends
    * - Register (in every place)
      - Slack (ps)
      - Ends
+   * - ``u_rls/u_math/u_gain/u_recip/denominator_q``
+     - -180.2
+     - 4
    * - ``u_acs/metric_q``
-     - -160.1
-     - 942
-   * - ``u_csr/u_dropped_status_count/count_q``
-     - -40.1
-     - 23
+     - -170.0
+     - 924
+   * - ``u_rls/u_math/u_gain/gain_q``
+     - -116.6
+     - 62
+   * - ``u_rls/u_math/u_pupdate`` adder segments
+     - -102.2
+     - 13
+   * - ``u_rls/u_math/u_pupdate`` adder carry
+     - -42.9
+     - 2
+   * - ``u_csr/u_stats/pattern_count_q``
+     - -41.5
+     - 1216
+   * - ``u_llr/ext_q``
+     - -39.7
+     - 32
+   * - ``u_rls/u_math`` tap adder segments
+     - -32.2
+     - 3
+   * - ``u_rls/u_math/u_gain/u_quad_add``
+     - -10.9
+     - 1
+   * - ``u_rls/u_math/var_sum_q``
+     - -5.7
+     - 2
+   * - ``u_rls/u_math`` mean adder segment
+     - -0.9
+     - 1
 
 Layout at closure
 -----------------
