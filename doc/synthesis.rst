@@ -106,7 +106,7 @@ Every figure in this section was measured by ``make synth`` with the default set
 
 The clock is not met in the timing report, which takes the clock as ideal and estimates each wire from its fan-out. The synthesizer's own layout estimate meets it with 2 ps to spare. ``make synth SYNTH_EFFORT=high`` gives the same worst slack (-180.2 ps) and misses the layout estimate by 6 ps.
 
-Three rounds of RTL changes were made against the failing paths. The first two are described in earlier releases of this page. In the third, every BMU product got a carry-save stage and a split carry chain (``BMU_LAT`` 9), the chained recursion engines start from a copy of the acquisition end state one cycle behind (``CHAIN_LAG``), the LLR former's scaling took ten stages, the merge got a third buffer per lane so that the credit loop has 63 cycles of margin, and the counters of the register block split their adds. The BMU, the ingress, the merge and the bank now pass in the whole design.
+Three rounds of RTL changes were made against the failing paths. In the first two, every coefficient that a BMU pattern unit reads was selected a stage before its use, the error was made positive before it is squared, the ingress registered its ring checks a cycle ahead, and the recursion engines stepped from a chained start in a second ACS. In the third, every BMU product got a carry-save stage and a split carry chain (``BMU_LAT`` 9), the chained recursion engines start from a copy of the acquisition end state one cycle behind (``CHAIN_LAG``), the LLR former's scaling took ten stages, the merge got a third buffer per lane so that the credit loop has 63 cycles of margin, and the counters of the register block split their adds. The BMU, the ingress, the merge and the bank now pass in the whole design.
 
 Units
 ~~~~~
