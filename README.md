@@ -12,8 +12,12 @@ bihamr-DDNP is a soft-output, data-dependent noise-predictive detector for a har
                   | snapshot  +----------+  bank access  +---------+            +-----------+
                   +---------->| bhr_coef |<--------------| bhr_csr |<--> APB4   | bhr_merge |--> m_axis
  status ------------------->  | two-copy |  commands     +---------+            | reorder,  |   (extrinsic
- (pass/fail)                  | bank     |                                      | skid      |    LLRs)
-                              +----------+                                      +-----------+
+ (pass/fail)                  | bank     |                    ^ events          | skid      |    LLRs)
+                              +----------+                    |                 +-----------+
+                                ^      | entry state     +---------+  candidates      |
+                                |      +---------------->| bhr_rls |<-----------------+
+                                +------ whole-entry      | RLS     |
+                                        write-backs      +---------+
 ```
 
 ## Features
