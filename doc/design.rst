@@ -13,7 +13,7 @@ Units
       snapshot   |   | buffer release                                                                      v
         load     v   +---------------------------------------------------------------- bhr_merge --> m_axis
               bhr_coef <-- bank access, commands -- bhr_csr <--> APB                      |
-      status --> (queue)  --> snapshots to the BMUs                                 candidates (adaptation)
+      status --> (queue)  --> snapshots to the BMUs                                 candidates to bhr_rls
 
 .. list-table::
    :header-rows: 1
@@ -31,9 +31,11 @@ Units
    * - ``bhr_merge``
      - Window buffers, reversal, natural-order interleave, output register, candidate records
    * - ``bhr_coef``
-     - Bank copies, select, dirty and owner bits, conversion, snapshots, initialization, status queue
+     - Bank copies, select, dirty and owner bits, conversion, snapshots, initialization, status queue and its per-tag sector counts
+   * - ``bhr_rls``
+     - Candidate selection, the issue check and hazard filter, sector ends, and the RLS arithmetic (``bhr_rls_math``) that writes whole entries into the shadow copy
    * - ``bhr_csr``
-     - APB4 slave, registers, commands and counters
+     - APB4 slave, registers, commands, statistics counters and the sector quality figures
    * - ``bhr_ram_1r1w``
      - RAM wrapper (macro tiles above 4,096 bits, registers below)
    * - ``bhr_rst_sync``
@@ -117,7 +119,7 @@ Every slot hands the merge one window descriptor, empty or not, in slot order. T
    * - ``bit0``, ``bit1``
      - For each of the beat's two bits: ``ext`` (the output LLR), ``dec`` (the hard decision, 1 when APP < 0), ``appmag`` (the APP magnitude of *Interface specification*), ``y`` (the sample), ``erase`` (erased, after clip erasure), ``known`` (the known bit), and ``gap``, the distance to the next erased bit after this one within the sector (the smallest j - k over erased bits j > k), saturating at 64
 
-The record is internal. It is specified here because adaptation will consume it and because the top-level testbench checks it against the model.
+The record is internal. It is specified here because the adaptation pipeline (``bhr_rls``) consumes it and because the top-level testbench checks it against the model.
 
 Coefficient bank
 ----------------
