@@ -338,9 +338,6 @@ package bhr_acc_pkg;
 
     // Plusargs, the sector list, the sectors and the coefficients
     function void read_inputs();
-      string list_path;
-      string line;
-      int fd;
       string error;
       if (!$value$plusargs("SECTOR_DIR=%s", sector_folder)) fail_setup("+SECTOR_DIR is missing");
       if (!$value$plusargs("COEFFICIENTS=%s", coefficient_path)) begin
@@ -359,7 +356,15 @@ package bhr_acc_pkg;
       error = coefficients.read(coefficient_path);
       if (error != "") fail_setup(error);
 
-      // Read every sector of the list, in sending order
+      read_sector_list();
+    endfunction
+
+    // Read every sector of the list, in sending order
+    function void read_sector_list();
+      string list_path;
+      string line;
+      int fd;
+      string error;
       list_path = {sector_folder, "/sectors.txt"};
       fd = $fopen(list_path, "r");
       if (fd == 0) begin

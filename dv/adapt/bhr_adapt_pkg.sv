@@ -46,42 +46,23 @@ package bhr_adapt_pkg;
   localparam int QUIET_POLL_LIMIT = 2000;
 
   // Train the bank on every sector, answer each with a pass and dump what adaptation did
-  class bhr_adapt_test;
-    virtual bhr_tb_if vif;
+  class bhr_adapt_test extends bhr_acc_test;
     virtual bhr_adapt_if probe;
-    bhr_env env;
-    bhr_acc_collector collector;
-    string sector_folder;
-    string dump_folder;
-    int sa;
-    int so;
     int forget_k;
     logic [31:0] pr_target;
     logic [31:0] init_var;
     logic [31:0] init_delta;
-    int unsigned seed = 1;
-    longint max_cycles;
-    int setup_errors;
     int update_fd;
     int updates_seen;
     int statuses_applied;
 
     function new(virtual bhr_tb_if vif, virtual bhr_adapt_if probe);
-      this.vif   = vif;
+      super.new(vif);
       this.probe = probe;
-    endfunction
-
-    function void fail_setup(string message);
-      setup_errors++;
-      $display("ERROR %s", message);
     endfunction
 
     // Plusargs and the training sectors
     function void read_inputs();
-      string list_path;
-      string line;
-      int fd;
-      string error;
       if (!$value$plusargs("SECTOR_DIR=%s", sector_folder)) fail_setup("+SECTOR_DIR is missing");
       if (!$value$plusargs("DUMP_DIR=%s", dump_folder)) fail_setup("+DUMP_DIR is missing");
       if (!$value$plusargs("SA=%d", sa)) fail_setup("+SA is missing");
@@ -96,45 +77,13 @@ package bhr_adapt_pkg;
       collector = new(vif, env);
 
       // Read every training sector of the list, in sending order
-      list_path = {sector_folder, "/sectors.txt"};
-      fd = $fopen(list_path, "r");
-      if (fd == 0) begin
-        fail_setup($sformatf("%s: cannot open", list_path));
-        return;
-      end
-      while ($fgets(
-          line, fd
-      ) != 0) begin
-        bhr_acc_sector sector = new();
-        string file_name;
-        if ($sscanf(line, "%s", file_name) != 1) continue;
-        error = sector.read(sector_folder, file_name, collector.sectors.size());
-        if (error != "") begin
-          fail_setup(error);
-          continue;
+      read_sector_list();
+      foreach (collector.sectors[index]) begin
+        if (collector.sectors[index].stimulus.training != 1) begin
+          fail_setup($sformatf("%s is not a training sector", collector.sectors[index].path));
         end
-        if (sector.stimulus.training != 1)
-          fail_setup($sformatf("%s is not a training sector", sector.path));
-        sector.dump_path = {dump_folder, "/", bhr_acc_test::dump_name(file_name)};
-        collector.sectors.push_back(sector);
-        $display("read %s: %0d bits, tag %0d", sector.path, 2 * sector.beats, sector.tag);
       end
-      $fclose(fd);
-      if (collector.sectors.size() == 0) fail_setup($sformatf("%s lists no sector", list_path));
     endfunction
-
-    // APB helpers
-    task apb_write(int addr, logic [31:0] data);
-      bit slverr;
-      env.apb.write(16'(addr), data, 4'hF, slverr);
-      if (slverr) collector.error($sformatf("APB write %04h completed with PSLVERR", addr));
-    endtask
-
-    task apb_read(int addr, output logic [31:0] data);
-      bit slverr;
-      env.apb.read(16'(addr), data, slverr);
-      if (slverr) collector.error($sformatf("APB read %04h completed with PSLVERR", addr));
-    endtask
 
     task write_checked(string name, int addr, logic [31:0] data);
       logic [31:0] value;
