@@ -160,7 +160,7 @@ module bhr_bmu
     if (!rst_ni) begin
       settle_q <= '0;
     end else begin
-      settle_q <= {settle_q[BMU_LAT-2:0], 1'b1};
+      settle_q <= {settle_q[BMU_LAT-2:0], !$isunknown({rec_i, parity_i, snap_i[parity_i]})};
     end
     flat_out_q <= flat_q[CapStage];
   end

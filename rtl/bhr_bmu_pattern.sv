@@ -346,7 +346,9 @@ module bhr_bmu_pattern
     if (!rst_ni) begin
       settle_q <= '0;
     end else begin
-      settle_q <= {settle_q[BMU_LAT-2:0], 1'b1};
+      settle_q <= {
+        settle_q[BMU_LAT-2:0], !$isunknown({y0_i, y1_i, y2_i, ctx1_i, ctx2_i, det_i[parity_i]})
+      };
     end
   end
 

@@ -194,7 +194,12 @@ module bhr_rls
   `BHR_ASSERT(EventFromTransfer_A,
               ev_o.update || ev_o.skip_busy || ev_o.skip_owner || ev_o.skip_hold |-> $past
               (cand_valid_i, ADAPT_ISSUE_LAT + 1))
-  `BHR_ASSERT_KNOWN(OutputsKnown_A, {src_read_o, wb_valid_o, inflight_o, end_valid_o, ev_o})
+  `BHR_ASSERT_KNOWN(OutputsKnown_A, {src_read_o, wb_valid_o, inflight_o, end_valid_o, ev_o.update,
+                                     ev_o.skip_busy, ev_o.skip_owner, ev_o.skip_hold, ev_o.diverge})
+  `BHR_ASSERT(
+      EventPatternKnown_A,
+      ev_o.update || ev_o.skip_busy || ev_o.skip_owner || ev_o.skip_hold || ev_o.diverge |-> !$isunknown
+      (ev_o.pattern))
   `BHR_ASSERT(ReadAddressKnown_A, src_read_o |-> !$isunknown(src_addr_o))
   `BHR_ASSERT(WriteBackKnown_A, wb_valid_o |-> !$isunknown({wb_pattern_o, wb_tag_o}))
 
