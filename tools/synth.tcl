@@ -5,6 +5,13 @@
 set settings [dict create top {} list {} include {} lib {} lef {} rc {} dont_use {} sdc {} \
   out {} threads 1 reset {} unit {} param {} paths 5 effort medium goal speed]
 set single {top list sdc out threads reset rc paths effort goal}
+# Settings of the hierarchy and the limits
+dict set settings keep {}
+dict set settings hierarchy in_place
+dict set settings figures {}
+dict set settings max_fanout {}
+dict set settings max_transition {}
+lappend single hierarchy max_fanout max_transition
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl: settings come in pairs of name and value: $argv"
 }
@@ -68,6 +75,11 @@ if {[dict get $settings rc] ne {}} {
   flow_source [dict get $settings rc]
 }
 
+# Set the figures of the layout estimate
+if {[dict get $settings figures] ne {}} {
+  set_layout_estimate -figures [dict get $settings figures]
+}
+
 # Read the design
 set sources [read_file_list [dict get $settings list]]
 set rtl_options [list -top $top]
@@ -80,13 +92,36 @@ foreach parameter [dict get $settings param] {
 progress "reading [llength $sources] sources of $top"
 read_rtl {*}$rtl_options $sources
 
-# Keep every module for the report by module, but optimize across the borders
-set_keep_hierarchy -all -across
+# Keep the hierarchy
+# Modules named by -keep keep the ports of the source, and every other module is flattened into
+# them. Under in_place each place is built where it stands with the timing of the whole design,
+# and under ports each module is built once. Without such names every module is kept for the
+# report by module, but logic is optimized across the borders.
+set keep [lsort -unique [dict get $settings keep]]
+set hierarchy [dict get $settings hierarchy]
+if {$hierarchy ni {ports in_place}} {
+  error "synth.tcl: -hierarchy is ports or in_place, not $hierarchy"
+}
+if {$keep ne {}} {
+  progress "keeping the ports of [llength $keep] modules ($hierarchy): $keep"
+  set_keep_hierarchy -$hierarchy {*}$keep
+} else {
+  set_keep_hierarchy -all -across
+}
 set_design_rules -same_polarity
 if {[dict get $settings reset] ne {}} {
   set_reset_inputs [dict get $settings reset]
 }
 read_sdc [dict get $settings sdc]
+
+# Limit fan-out and slew on the whole design
+# The timing report does no repair, so the netlist carries its own buffer trees.
+if {[dict get $settings max_fanout] ne {}} {
+  set_max_fanout [dict get $settings max_fanout] [current_design]
+}
+if {[dict get $settings max_transition] ne {}} {
+  set_max_transition [dict get $settings max_transition] [current_design]
+}
 link_design
 
 # Find the instances of each unit
@@ -119,13 +154,13 @@ report_results > $out/results.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_cell_usage > $out/area.rpt
 report_memories > $out/memories.rpt
-report_checks -path_count [dict get $settings paths] > $out/timing.rpt
-report_checks -path_count 1000 -format end > $out/endpoints.rpt
+report_checks -as_given -path_count [dict get $settings paths] > $out/timing.rpt
+report_checks -as_given -path_count 1000 -format end > $out/endpoints.rpt
 report_check_types > $out/design_rules.rpt
 
 # Report the reset recovery paths apart
 # The reset nets get their buffers in layout, so these times are not judged here.
-report_checks -to [all_registers -async_pins] -path_count 1 > $out/recovery.rpt
+report_checks -as_given -to [all_registers -async_pins] -path_count 1 > $out/recovery.rpt
 
 # Read the worst path of a report
 # The cells of a path are its lines with an arc, less the one of the launching register or port.
@@ -165,14 +200,29 @@ foreach pin $ends {
   lappend named_ends [get_full_name $pin] $pin
 }
 
-proc ends_inside {named_ends instances} {
-  set found {}
-  foreach {name pin} $named_ends {
-    foreach instance $instances {
-      if {[string first "$instance/" $name] == 0} {
-        lappend found $pin
-        break
+# Share the ends out to the units
+# An end belongs to every unit instance whose name, followed by the separator, begins its name.
+proc ends_by_unit {named_ends units} {
+  set owners [dict create]
+  dict for {name unit} $units {
+    foreach instance [dict get $unit instances] {
+      dict lappend owners $instance $name
+    }
+  }
+  set found [dict create]
+  dict for {name unit} $units {
+    dict set found $name {}
+  }
+  foreach {full pin} $named_ends {
+    set start 0
+    while {[set slash [string first / $full $start]] >= 0} {
+      set prefix [string range $full 0 [expr {$slash - 1}]]
+      if {[dict exists $owners $prefix]} {
+        foreach name [dict get $owners $prefix] {
+          dict lappend found $name $pin
+        }
       }
+      set start [expr {$slash + 1}]
     }
   }
   return $found
@@ -248,11 +298,12 @@ proc unit_total {modules places module key} {
 }
 
 # Report the worst paths of each unit
+set unit_ends [ends_by_unit $named_ends $units]
 set summary [open $out/units.rpt w]
 puts $summary [format "%-10s %-14s %5s %8s %9s %8s %9s %6s  %s" unit module insts cells area \
   ends slack levels "worst path"]
 dict for {name unit} $units {
-  set pins [ends_inside $named_ends [dict get $unit instances]]
+  set pins [dict get $unit_ends $name]
   set report $out/paths_$name.rpt
   if {$pins eq {}} {
     set worst [dict create slack none start - end - levels 0]
@@ -260,7 +311,7 @@ dict for {name unit} $units {
     puts $channel "No timed end in unit $name"
     close $channel
   } else {
-    report_checks -to $pins -path_count [dict get $settings paths] > $report
+    report_checks -as_given -to $pins -path_count [dict get $settings paths] > $report
     set worst [path_summary $report]
   }
   set module [dict get $unit module]
@@ -306,17 +357,18 @@ close $channel
 set channel [open $out/violation_paths.rpt w]
 close $channel
 foreach row [lsort -real -index 1 $rows] {
-  report_checks -to [dict get $group_pins [lindex $row 2]] -path_count 1 >> $out/violation_paths.rpt
+  report_checks -as_given -to [dict get $group_pins [lindex $row 2]] -path_count 1 \
+    >> $out/violation_paths.rpt
 }
 
 # Report the whole run
-set worst [worst_slack -max]
+set worst [worst_slack -max -as_given]
 set channel [open $out/summary.rpt w]
 puts $channel "top $top"
 puts $channel "cells [llength [get_cells *]]"
 puts $channel "macros $macros"
 puts $channel [format "worst setup slack %.1f" $worst]
-puts $channel [format "total negative slack %.1f" [total_negative_slack -max]]
+puts $channel [format "total negative slack %.1f" [total_negative_slack -max -as_given]]
 close $channel
 progress [format "worst setup slack %.1f ps, %d macros, %d s" $worst $macros \
   [expr {[clock seconds] - $started}]]

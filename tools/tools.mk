@@ -95,10 +95,26 @@ SYNTH_EFFORT ?= medium
 # Speed came out 90 ps better than balanced on the whole design at the same area
 SYNTH_GOAL ?= speed
 
-# The Makefile sets SYNTH_DIR, SYNTH_SDC, SYNTH_RESET, SYNTH_UNITS (name=module) and
-# SYNTH_PARAMS (top parameters as NAME=VALUE).
+# How the whole design is built
+# Every module of SYNTH_KEEP keeps the ports of its source and is built in its place with the
+# timing of the whole design. The timing report takes the clock as ideal, estimates every wire
+# from the area of the whole design and buffers nothing, while the synthesizer builds for its own
+# layout estimate, which leaves fan-out trees to layout. So the whole design is built for 80% of
+# the period by that estimate, with fan-out and slew limits that make it build its own trees.
+# A unit synthesized alone (no SYNTH_KEEP) is built whole as before.
+SYNTH_HIERARCHY ?= in_place
+SYNTH_FIGURES ?= $(if $(SYNTH_KEEP),aim 0.8)
+SYNTH_MAX_FANOUT ?= $(if $(SYNTH_KEEP),16)
+SYNTH_MAX_TRANSITION ?= $(if $(SYNTH_KEEP),150)
+synth_build_flags = $(addprefix -keep ,$(SYNTH_KEEP)) -hierarchy $(SYNTH_HIERARCHY) \
+  $(if $(SYNTH_FIGURES),-figures '$(SYNTH_FIGURES)') \
+  $(if $(SYNTH_MAX_FANOUT),-max_fanout $(SYNTH_MAX_FANOUT)) \
+  $(if $(SYNTH_MAX_TRANSITION),-max_transition $(SYNTH_MAX_TRANSITION))
+
+# The Makefile sets SYNTH_DIR, SYNTH_SDC, SYNTH_RESET, SYNTH_UNITS (name=module), SYNTH_KEEP
+# (modules that keep their ports) and SYNTH_PARAMS (top parameters as NAME=VALUE).
 synth_cmd = TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl \
-  -top $(TOP) -list $(RTL_LIST) $(addprefix -include ,$(INCLUDES)) \
+  -top $(TOP) -list $(RTL_LIST) $(addprefix -include ,$(INCLUDES)) $(synth_build_flags) \
   $(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),-lib $(lib)) \
   $(foreach lef,$(ASAP7_LEFS) $(MACRO_LEFS),-lef $(lef)) -rc $(ASAP7_DIR)/setRC.tcl \
   -dont_use '$(ASAP7_DONT_USE)' -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) \
