@@ -291,9 +291,12 @@ formal-sim:
 SYNTH_DIR := $(BUILD)/synth
 synth: SYNTH_SDC := syn/constraints.sdc
 synth: SYNTH_RESET := rst_ni
-synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu lane_acs=bhr_lane_acs \
-  lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math coef=bhr_coef \
-  coef_conv=bhr_coef_conv csr=bhr_csr
+synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu pattern=bhr_bmu_pattern \
+  lane_acs=bhr_lane_acs lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math \
+  coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
+# Every unit keeps the ports of its source, so that its netlist can be checked and simulated
+# alone. A unit synthesized alone (SYNTH_UNITS empty) is built whole.
+synth: SYNTH_KEEP = $(foreach unit,$(SYNTH_UNITS),$(lastword $(subst =, ,$(unit))))
 synth: $(RTL_LIST)
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.v $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/run.json
