@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-bihamr-DDNP is synthesized whole, with all 32 pattern units in each of its eight BMUs and the register-file macros in place, and timed at the slow corner of ASAP7 against the 600 MHz clock. The run takes about a minute, so you can repeat it after every RTL change that touches a datapath. The commands, libraries and options are described in *Tools*, section *Synthesis*.
+bihamr-DDNP is synthesized whole, with all 32 pattern units in each of its eight BMUs and the register-file macros in place, and timed at the slow corner of ASAP7 against the 600 MHz clock. Every unit keeps the ports of its source, and paths between the units are timed with the rest. The run takes about 45 minutes of wall time on a busy machine (645 s of CPU time on 4 threads), so run it in the background. The commands, libraries and options are described in *Tools*, section *Synthesis*.
 
 Running synthesis
 -----------------
@@ -23,7 +23,7 @@ Run ``make synth``. The netlist and the reports are written to ``build/synth``, 
      - Effort of the synthesizer (``low``, ``medium``, ``high``, ``max``)
    * - ``SYNTH_GOAL``
      - ``speed``
-     - Goal of the synthesizer (``balanced``, ``area``, ``speed``, ``power``). Speed came out about 90 ps better than balanced at the same area
+     - Goal of the synthesizer (``balanced``, ``area``, ``speed``, ``power``)
    * - ``SYNTH_PATHS``
      - 5
      - Paths in each report of a unit
@@ -32,7 +32,7 @@ Run ``make synth``. The netlist and the reports are written to ``build/synth``, 
      - Top module and its parameters as ``NAME=VALUE``
    * - ``SYNTH_UNITS``
      - the units below
-     - Units to report, as ``name=module``. Leave it empty when the top is a unit.
+     - Units to report, as ``name=module``. Each of them keeps its ports. Leave it empty when the top is a unit.
    * - ``SYNTH_DIR``
      - ``build/synth``
      - Output folder
@@ -40,6 +40,54 @@ Run ``make synth``. The netlist and the reports are written to ``build/synth``, 
 A unit is synthesized alone in the same way, for example the BMU at reduced size::
 
    make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS= SYNTH_DIR=build/synth/bmu16
+
+A unit synthesized alone is built whole, as it always was, so its netlist for layout does not change with the settings of the whole design below.
+
+How the whole design is built
+-----------------------------
+
+Every module named in ``SYNTH_UNITS`` keeps the ports of its source: the ingress, the lane, the BMU and its pattern unit, the recursion engine, the LLR former, the merge, the adaptation pipeline and its arithmetic, the coefficient bank and its converter, and the register block. Modules below a unit are flattened into it. Each place of a unit is built where it stands, with the timing of the whole design, and places that come out unlike are written as variants of the module. Logic never crosses a kept port and no register is moved across one, so every unit module in the netlist has the ports of its source and can be given to the equivalence checker as it stands, and the whole netlist stays a plain netlist of cells and macros for a simulation with the cell models. Neither the equivalence check nor a simulation of this netlist has been run yet.
+
+The timing report and the synthesizer judge a path differently. The report takes the clock as ideal, estimates every wire from the area of the whole design and adds no buffers. The synthesizer builds for its own estimate of the layout, which leaves large fan-out trees to layout. Built for the full period by its own estimate, the design missed the clock in the report by 157 ps (180 ps with every module optimized across its borders), while that estimate came within 5 ps of the clock. The misses were nearly all nets of high fan-out left without buffers. The whole design is therefore built for 80% of the period by the synthesizer's estimate, with a fan-out limit of 16 and a slew limit of 150 ps on every net, so that the netlist carries its own buffer trees. These limits are settings of synthesis only and are not in the constraints that layout reads. The clock, the port delays and the exceptions are unchanged, and every report times against the period of the constraints.
+
+The runs behind these choices, all of ``make synth`` on the RTL of this release with the settings named in *Tools*, section *Synthesis*, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Build
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Area (um\ :sup:`2`)
+   * - Every module optimized across its borders, as before
+     - -180.2
+     - -96,228
+     - 125,369
+   * - Units kept, each module built once for the worst of its places
+     - -389.3
+     - -251,326
+     - 125,994
+   * - Units kept, each place built where it stands
+     - -157.0
+     - -104,584
+     - 126,708
+   * - The same, aimed at 85% of the period
+     - -99.4
+     - -5,212
+     - 127,327
+   * - The same, aimed at 85% with the fan-out and slew limits
+     - -87.2
+     - -2,307
+     - 129,098
+   * - The same, aimed at 90% with the fan-out and slew limits
+     - -91.0
+     - -1,826
+     - 129,221
+   * - The same, aimed at 80% with the fan-out and slew limits (the default)
+     - -71.9
+     - -17,638
+     - 128,764
 
 Libraries and constraints
 -------------------------
@@ -79,7 +127,7 @@ No clock uncertainty is set, so the slack below has no margin for the clock tree
 Results
 -------
 
-Every figure in this section was measured by ``make synth`` with the default settings (medium effort, speed goal) on the RTL of this release, with the adaptation pipeline and the register block complete.
+Every figure in this section was measured by ``make synth`` with the default settings (medium effort, speed goal, units kept and built in place, 80% of the period, fan-out and slew limits) on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -88,30 +136,28 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 844,240
+     - 876,619
    * - Registers
-     - 149,058
+     - 149,940
    * - Area
-     - 125,369 um\ :sup:`2`, macros included
+     - 128,764 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - -180.2 ps
+     - -71.9 ps
    * - Total negative slack, timing report
-     - -96,228 ps
+     - -17,638 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - +2 ps
+     - -36 ps
    * - Run time
-     - about 3 minutes of wall time
+     - 46 minutes of wall time and 645 s of CPU time on 4 threads, on a machine shared with other heavy jobs
 
-The clock is not met in the timing report, which takes the clock as ideal and estimates each wire from its fan-out. The synthesizer's own layout estimate meets it with 2 ps to spare. ``make synth SYNTH_EFFORT=high`` gives the same worst slack (-180.2 ps) and misses the layout estimate by 6 ps.
-
-Three rounds of RTL changes were made against the failing paths. In the first two, every coefficient that a BMU pattern unit reads was selected a stage before its use, the error was made positive before it is squared, the ingress registered its ring checks a cycle ahead, and the recursion engines stepped from a chained start in a second ACS. In the third, every BMU product got a carry-save stage and a split carry chain (``BMU_LAT`` 9), the chained recursion engines start from a copy of the acquisition end state one cycle behind (``CHAIN_LAG``), the LLR former's scaling took ten stages, the merge got a third buffer per lane so that the credit loop has 63 cycles of margin, and the counters of the register block split their adds. The BMU, the ingress, the merge and the bank now pass in the whole design.
+The clock is not met in the timing report. Against the build with every module optimized across its borders (-180.2 ps, 844,240 cells), the worst slack is 108 ps better for 2.7% more area. The fan-out and slew limits are counted in ``design_rules.rpt``, where the reset net and the nets that layout buffers anyway stand over them.
 
 Units
 ~~~~~
 
-A path belongs to the unit in which it ends. Cells and area count every place of the unit together.
+A path belongs to every unit that holds its end, so the BMU's ends count for the lane too. Cells and area count every place of the unit together. Levels count the cells of the path after the launching register, buffers included.
 
 .. list-table::
    :header-rows: 1
@@ -128,93 +174,101 @@ A path belongs to the unit in which it ends. Cells and area count every place of
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 10,859
-     - 2,604
-     - +156.9
-     - 14
-     - ``u_intake/wpos_q`` to ``u_sched/prev_age_q``
+     - 11,831
+     - 2,702
+     - +146.4
+     - 21
+     - ``u_sched/store_done_q`` to ``u_intake/free_q``
+   * - Lane (whole)
+     - ``bhr_lane``
+     - 2
+     - 698,768
+     - 100,677
+     - +53.5
+     - 22
+     - as the pattern unit
    * - BMU
      - ``bhr_bmu``
      - 8
-     - 621,644
-     - 87,737
-     - +90.3
-     - 20
+     - 640,576
+     - 90,047
+     - +53.5
+     - 22
+     - as the pattern unit
+   * - Pattern unit
+     - ``bhr_bmu_pattern``
+     - 256
+     - 632,648
+     - 89,044
+     - +53.5
+     - 22
      - ``u_pattern/error_q`` to ``u_pattern/square_sum_q``
    * - Recursion engines
      - ``bhr_lane_acs``
      - 8
-     - 27,794
-     - 4,604
-     - -170.0
-     - 27
-     - ``u_lane/start_q[1]`` to ``g_stream[1].u_acs/metric_q`` (start select of F)
+     - 35,784
+     - 5,132
+     - +66.7
+     - 24
+     - ``u_acs/metric_q`` to ``u_acs/metric_q`` (BA, the ACS loop)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 19,342
-     - 3,157
-     - -39.7
+     - 18,590
+     - 3,097
+     - +88.0
      - 24
-     - ``u_llr/min_one_q`` to ``u_llr/ext_q``
-   * - Lane (whole)
-     - ``bhr_lane``
-     - 2
-     - 675,984
-     - 98,075
-     - -170.0
-     - 27
-     - as the recursion engines
+     - ``u_llr/min_zero_q`` to ``u_llr/ext_q``
    * - Merge
      - ``bhr_merge``
      - 1
-     - 42,439
-     - 6,277
-     - +213.2
-     - 14
-     - ``u_merge/write_ptr_q`` to ``g_buffer[0].even_q``
+     - 44,974
+     - 6,460
+     - +163.2
+     - 24
+     - ``u_order_fifo/read_ptr_q`` to ``main_q``
    * - Adaptation pipeline
      - ``bhr_rls``
      - 1
-     - 58,580
-     - 8,947
-     - -180.2
-     - 27
+     - 60,496
+     - 9,109
+     - -71.9
+     - 30
      - as the RLS arithmetic
    * - RLS arithmetic
      - ``bhr_rls_math``
      - 1
-     - 56,123
-     - 8,559
-     - -180.2
-     - 27
-     - ``u_ride_gain/data_q`` to ``u_gain/u_recip/denominator_q``
+     - 57,614
+     - 8,670
+     - -71.9
+     - 30
+     - ``u_ride_out/data_q`` (K) to ``u_pupdate/g_next[2].u_add/carry_q``
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 33,565
-     - 6,419
-     - +303.0
-     - 19
-     - ``u_init/index_q`` to ``u_init/entry_q``
+     - 41,889
+     - 6,909
+     - +310.6
+     - 15
+     - ``s_axis_tvalid_i`` to ``u_live/live_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
-     - 1,160
-     - 173
-     - +386.0
-     - 14
+     - 1,383
+     - 191
+     - +374.0
+     - 24
      - ``u_init/write_q`` to ``u_conv/rounded_q``
    * - Register block
      - ``bhr_csr``
      - 1
-     - 14,477
-     - 2,478
-     - -41.5
-     - 19
+     - 17,717
+     - 2,839
+     - -65.7
+     - 29
      - ``u_stats/pattern_event_q`` to ``u_stats/pattern_count_q`` (shared per-pattern counter add)
 
-Levels count the cells of the path after the launching register, buffers included. Every unit that fails in the whole design meets the clock with a wide margin when it is synthesized alone, as the table below shows. In the whole design the synthesizer builds these paths as ripple chains behind shared selects, which is why the recursion engines, the RLS arithmetic and the shared per-pattern counter add of the register block fail there. Their figures are listed in the known issues of the README.
+The units that fail in the whole design meet the clock with a wide margin when they are synthesized alone, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The register block was run again alone on this release. The other figures are from earlier runs of the same builds, which the settings of the whole design do not touch, and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -242,8 +296,8 @@ Levels count the cells of the path after the launching register, buffers include
      - 72,767
      - +655
    * - ``make synth TOP=bhr_csr SYNTH_UNITS=``
-     - 17,818
-     - +300
+     - 18,136
+     - +300.0
    * - ``make synth TOP=bhr_coef SYNTH_UNITS=``
      - 39,557
      - +536
@@ -256,48 +310,35 @@ The worst slack of a unit alone is on a path through its ports, which carry 30% 
 Failing ends
 ~~~~~~~~~~~~
 
-``violations.rpt`` groups the failing ends by register, and ``violation_paths.rpt`` holds the worst path into each group.
+``violations.rpt`` groups the failing ends by register, and ``violation_paths.rpt`` holds the worst path into each group. Every failing end is in the RLS arithmetic or in the register block. The recursion engines, the LLR former and the denominator and gain of the RLS arithmetic, which failed in the build across borders, now meet the clock.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 20 30
 
-   * - Register (in every place)
+   * - Register
      - Slack (ps)
      - Ends
-   * - ``u_rls/u_math/u_gain/u_recip/denominator_q``
-     - -180.2
-     - 4
-   * - ``u_acs/metric_q``
-     - -170.0
-     - 924
-   * - ``u_rls/u_math/u_gain/gain_q``
-     - -116.6
-     - 62
-   * - ``u_rls/u_math/u_pupdate`` adder segments
-     - -102.2
-     - 13
-   * - ``u_rls/u_math/u_pupdate`` adder carry
-     - -42.9
-     - 2
-   * - ``u_csr/u_stats/pattern_count_q``
-     - -41.5
-     - 1216
-   * - ``u_llr/ext_q``
-     - -39.7
-     - 32
-   * - ``u_rls/u_math`` tap adder segments
-     - -32.2
+   * - ``u_rls/u_math/u_pupdate/g_next[*].u_add/carry_q``
+     - -71.9
      - 3
-   * - ``u_rls/u_math/u_gain/u_quad_add``
-     - -10.9
+   * - ``u_csr/u_stats/pattern_count_q``
+     - -65.7
+     - 588
+   * - ``u_rls/u_math/u_pupdate/g_next[*].u_add`` result segments
+     - -61.3
+     - 10
+   * - ``u_rls/u_math/g_mean[*].u_add/carry_q``
+     - -48.4
      - 1
-   * - ``u_rls/u_math/var_sum_q``
-     - -5.7
-     - 2
-   * - ``u_rls/u_math`` mean adder segment
-     - -0.9
-     - 1
+   * - ``u_rls/u_math/g_mean[*].u_add`` result segments
+     - -44.1
+     - 3
+
+The P update and the mean update fail in the same way. Their path starts at K as it travels with the update, shifts the operand by K, adds the rounding constant 2^(K-1) in a 3:2 row and ends in the first segment of the adder. The per-pattern counter reads one of 64 counts, adds one and writes the result back to all 64 counters in one cycle. No RTL was changed for these paths in this release, and none of the following fixes has been made or measured:
+
+- Carry K decoded with the update, as the one-hot shift and the rounding constant, so that both come from registers.
+- Read the per-pattern count one cycle ahead, while its event is one stage short of the counter, taking the count that the write of that cycle leaves. The count then reaches its register in the same cycle as now, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
 
 Layout at closure
 -----------------
