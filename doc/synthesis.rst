@@ -152,7 +152,7 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Run time
      - 46 minutes of wall time and 645 s of CPU time on 4 threads, on a machine shared with other heavy jobs
 
-The clock is not met in the timing report. Against the build with every module optimized across its borders (-180.2 ps, 844,240 cells), the worst slack is 108 ps better for 2.7% more area. The fan-out and slew limits are counted in ``design_rules.rpt``, where the reset net and the nets that layout buffers anyway stand over them.
+The clock is not met in the timing report. Against the build with every module optimized across its borders (-180.2 ps, 844,240 cells), the worst slack is 108 ps better for 2.7% more area. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,916 nets over the fan-out limit and 12,858 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
 
 Units
 ~~~~~
