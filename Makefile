@@ -82,7 +82,7 @@ help:
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
 	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
-	@echo "  pnr         not yet set up"
+	@echo "  pnr         layout of UNIT (PARAMS) or of every unit of PNR_LIST, at both corners"
 	@echo "Simulators (SIM): $(SIMULATORS)"
 
 # Lint
@@ -306,9 +306,49 @@ synth: $(RTL_LIST)
 	cat $(SYNTH_DIR)/units.rpt
 
 # Layout
+# Each unit is synthesized alone and laid out from that netlist at both corners. A list entry is
+# a module with its parameters after a colon, separated by commas.
+PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 \
+  bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef \
+  bhr_merge bhr_rls_cand bhr_rls_issue bhr_rls_gain bhr_rls_pupdate
+PNR_ROOT := $(BUILD)/pnr
+UNIT ?=
+PARAMS ?=
+PNR_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip $(PARAMS)))))
+PNR_DIR = $(PNR_ROOT)/$(PNR_TAG)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(UNIT)/base
+
 pnr:
-	@echo "make pnr: the layout flow is not set up yet"
-	@exit 1
+ifeq ($(UNIT),)
+	@failed=(); \
+	for entry in $(PNR_LIST); do \
+	  unit=$${entry%%:*}; params=; \
+	  if [ "$$unit" != "$$entry" ]; then params=$${entry#*:}; params=$${params//,/ }; fi; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || failed+=("$$entry"); \
+	done; \
+	echo "Layouts: $(words $(PNR_LIST)) run, $${#failed[@]} failed $${failed[*]}"; \
+	[ $${#failed[@]} -eq 0 ]
+else
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "make pnr: FLOW_HOME does not name the layout flow"; exit 1; fi
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR) $(PNR_RESULTS)
+	@echo "Layout of $(UNIT) $(PARAMS) in $(PNR_DIR)"
+	@$(MAKE) --no-print-directory synth TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
+	  SYNTH_DIR=$(PNR_DIR)/synth > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; \
+	  echo "make pnr: synthesis of $(UNIT) failed"; exit 1; }
+	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	@cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "Placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"
+	@start=$$(date +%s); \
+	$(call pnr_flow_cmd,$(UNIT),$(PNR_DIR)/synth/$(UNIT).v,$(PNR_DIR),$(strip \
+	  $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc) > $(PNR_DIR)/flow.log 2>&1; \
+	status=$$?; echo "Flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] || tail -n 30 $(PNR_DIR)/flow.log; \
+	$(PYTHON) syn/check_layout.py --unit $(UNIT) --params '$(PARAMS)' --reports $(PNR_REPORTS) \
+	  --results $(PNR_RESULTS) --corners 'WC BC' --out $(PNR_DIR)/layout.txt && [ $$status -eq 0 ]
+endif
 
 versions:
 	@$(version_cmd)

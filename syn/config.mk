@@ -1,0 +1,34 @@
+# Layout settings
+
+# The make target passes the unit, its netlist and the output folder:
+#   DESIGN_NAME, NETLIST (gate netlist of synthesis), LAYOUT_SDC
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES = $(NETLIST)
+export SDC_FILE = $(LAYOUT_SDC)
+
+# Slow and fast corners
+# The register-file macro has one library, which serves both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+# Hold is padded a little past zero, because the fast corner is timed again after extraction.
+export HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT = 100
+
+# Summary for the layout check
+export POST_FINAL_REPORT_TCL = $(LAYOUT_SETTINGS)/layout_summary.tcl
