@@ -107,3 +107,5 @@ synth_cmd = TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synt
 
 # Summary lines of a synthesis log
 synth_notes_re := \[(FLOW-040|FLOW-042|PROOF-001)\]
+
+include tools/layout.mk
