@@ -11,3 +11,5 @@ pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_NAME=$(1) NETLIST=$(abspath $(2)) LAYOUT_SDC=$(abspath syn/constraints.sdc) \
   WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
   -o $(abspath $(4)) -o $(abspath $(5)) finish
+
+VERSION_TOOLS += $(LAYPNR)
