@@ -312,6 +312,7 @@ PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 
   bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef \
   bhr_merge bhr_rls_cand bhr_rls_issue bhr_rls_gain bhr_rls_pupdate
 PNR_ROOT := $(BUILD)/pnr
+PNR_CELL_LIMIT := 40000
 UNIT ?=
 PARAMS ?=
 PNR_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip $(PARAMS)))))
@@ -338,6 +339,12 @@ else
 	@$(MAKE) --no-print-directory synth TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
 	  SYNTH_DIR=$(PNR_DIR)/synth > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; \
 	  echo "make pnr: synthesis of $(UNIT) failed"; exit 1; }
+	@cells=$$(awk '$$1 == "cells" {print $$2}' $(PNR_DIR)/synth/summary.rpt); \
+	if ! [[ "$$cells" =~ ^[0-9]+$$ ]]; then \
+	  echo "make pnr: no cell count in $(PNR_DIR)/synth/summary.rpt"; exit 1; fi; \
+	echo "$(UNIT) synthesized to $$cells cells"; \
+	if [ $$cells -gt $(PNR_CELL_LIMIT) ]; then \
+	  echo "make pnr: $(UNIT) is past the layout limit of $(PNR_CELL_LIMIT) cells"; exit 1; fi
 	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
 	@cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "Placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"

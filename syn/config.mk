@@ -24,6 +24,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Pins
+# The BMU has about 5,600 pins, more than a die of its size holds at every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair
 # Hold is padded a little past zero, because the fast corner is timed again after extraction.
 export HOLD_SLACK_MARGIN ?= 5
