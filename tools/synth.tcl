@@ -3,7 +3,7 @@
 # Take the settings from the command line
 # Words come in pairs, such as "-lib FILE". Repeated names add up.
 set settings [dict create top {} list {} include {} lib {} lef {} rc {} dont_use {} sdc {} \
-  out {} threads 1 reset {} unit {} param {} paths 5 effort medium goal speed]
+  out {} threads 1 reset {} unit {} param {} blackbox {} paths 5 effort medium goal speed]
 set single {top list sdc out threads reset rc paths effort goal}
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl: settings come in pairs of name and value: $argv"
@@ -76,6 +76,9 @@ foreach folder [dict get $settings include] {
 }
 foreach parameter [dict get $settings param] {
   lappend rtl_options -parameter $parameter
+}
+foreach module [dict get $settings blackbox] {
+  lappend rtl_options -blackbox $module
 }
 progress "reading [llength $sources] sources of $top"
 read_rtl {*}$rtl_options $sources

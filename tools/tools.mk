@@ -103,7 +103,8 @@ synth_cmd = TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synt
   $(foreach lef,$(ASAP7_LEFS) $(MACRO_LEFS),-lef $(lef)) -rc $(ASAP7_DIR)/setRC.tcl \
   -dont_use '$(ASAP7_DONT_USE)' -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) \
   -reset $(SYNTH_RESET) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -paths $(SYNTH_PATHS) \
-  $(addprefix -unit ,$(SYNTH_UNITS)) $(addprefix -param ,$(SYNTH_PARAMS))
+  $(addprefix -unit ,$(SYNTH_UNITS)) $(addprefix -param ,$(SYNTH_PARAMS)) \
+  $(addprefix -blackbox ,$(SYNTH_BLACKBOXES))
 
 # Summary lines of a synthesis log
 synth_notes_re := \[(FLOW-040|FLOW-042|PROOF-001)\]
