@@ -289,6 +289,7 @@ formal-sim:
 
 # Synthesis
 SYNTH_DIR := $(BUILD)/synth
+SYNTH_BLACKBOXES ?=
 synth: SYNTH_SDC := syn/constraints.sdc
 synth: SYNTH_RESET := rst_ni
 synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu lane_acs=bhr_lane_acs \
