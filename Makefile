@@ -309,9 +309,10 @@ synth: $(RTL_LIST)
 # Layout
 # Each unit is synthesized alone and laid out from that netlist at both corners. A list entry is
 # a module with its parameters after a colon, separated by commas.
+# Parts come before the layouts that place them.
 PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 \
   bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef \
-  bhr_merge bhr_rls_cand bhr_rls_issue bhr_rls_gain bhr_rls_pupdate
+  bhr_rls_gain bhr_rls_pupdate bhr_rls
 PNR_ROOT := $(BUILD)/pnr
 PNR_CELL_LIMIT := 40000
 UNIT ?=
@@ -320,6 +321,21 @@ PNR_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip 
 PNR_DIR = $(PNR_ROOT)/$(PNR_TAG)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(UNIT)/base
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(UNIT)/base
+
+# Units laid out in parts
+# The RLS arithmetic is past the cell limit, so its gain and P update are laid out alone, with
+# their default parameters, which are those of their instances. The rest of the pipeline is
+# synthesized with the two as black boxes and places their abstracts as macros.
+PNR_PARTS_bhr_rls := bhr_rls_gain bhr_rls_pupdate
+PNR_PART_UNITS := $(sort $(foreach unit,$(PNR_LIST),$(PNR_PARTS_$(unit))))
+PNR_PARTS = $(PNR_PARTS_$(UNIT))
+part_results = $(PNR_ROOT)/$(1)/results/asap7/$(1)/base
+PNR_FLOW_VARS = $(if $(filter $(UNIT),$(PNR_PART_UNITS)),LAYOUT_ROLE=part) \
+  $(if $(PNR_PARTS),PART_LEFS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/$(part).lef)' PART_WC_LIBS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/$(part)_WC.lib)' PART_BC_LIBS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/$(part)_BC.lib)' PART_GDS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/6_final.gds)')
 
 pnr:
 ifeq ($(UNIT),)
@@ -334,12 +350,17 @@ ifeq ($(UNIT),)
 else
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "make pnr: FLOW_HOME does not name the layout flow"; exit 1; fi
+	@for part in $(PNR_PARTS); do \
+	  grep -q 'passed$$' $(PNR_ROOT)/$$part/layout.txt 2>/dev/null || { \
+	    echo "make pnr: part $$part of $(UNIT) has no passing layout, run make pnr UNIT=$$part"; \
+	    exit 1; }; \
+	done
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR) $(PNR_RESULTS)
 	@echo "Layout of $(UNIT) $(PARAMS) in $(PNR_DIR)"
 	@$(MAKE) --no-print-directory synth TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
-	  SYNTH_DIR=$(PNR_DIR)/synth > $(PNR_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth.log; \
-	  echo "make pnr: synthesis of $(UNIT) failed"; exit 1; }
+	  SYNTH_BLACKBOXES='$(PNR_PARTS)' SYNTH_DIR=$(PNR_DIR)/synth > $(PNR_DIR)/synth.log 2>&1 || { \
+	  tail -n 20 $(PNR_DIR)/synth.log; echo "make pnr: synthesis of $(UNIT) failed"; exit 1; }
 	@cells=$$(awk '$$1 == "cells" {print $$2}' $(PNR_DIR)/synth/summary.rpt); \
 	if ! [[ "$$cells" =~ ^[0-9]+$$ ]]; then \
 	  echo "make pnr: no cell count in $(PNR_DIR)/synth/summary.rpt"; exit 1; fi; \
@@ -351,8 +372,14 @@ else
 	@echo "Placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"
 	@start=$$(date +%s); \
 	$(call pnr_flow_cmd,$(UNIT),$(PNR_DIR)/synth/$(UNIT).v,$(PNR_DIR),$(strip \
-	  $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc) > $(PNR_DIR)/flow.log 2>&1; \
+	  $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc,finish) > $(PNR_DIR)/flow.log 2>&1; \
 	status=$$?; echo "Flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -eq 0 ] && [ -n "$(filter $(UNIT),$(PNR_PART_UNITS))" ]; then \
+	  echo "Writing the abstract of $(UNIT)"; \
+	  $(call pnr_flow_cmd,$(UNIT),$(PNR_DIR)/synth/$(UNIT).v,$(PNR_DIR),$(strip \
+	    $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc,generate_abstract) \
+	    >> $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
+	fi; \
 	[ $$status -eq 0 ] || tail -n 30 $(PNR_DIR)/flow.log; \
 	$(PYTHON) syn/check_layout.py --unit $(UNIT) --params '$(PARAMS)' --reports $(PNR_REPORTS) \
 	  --results $(PNR_RESULTS) --corners 'WC BC' --out $(PNR_DIR)/layout.txt && [ $$status -eq 0 ]

@@ -34,5 +34,21 @@ export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 
+# Parts and the layouts that place them
+# A part keeps to M5 and has its supply pins there, so that the layout around it can route and
+# strap over it on M6 and M7. PART_LEFS, PART_WC_LIBS, PART_BC_LIBS and PART_GDS list the
+# abstracts and the GDS of the parts that a layout places as macros.
+ifeq ($(LAYOUT_ROLE),part)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(strip $(PART_LEFS)),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_LEFS += $(PART_LEFS)
+export ADDITIONAL_GDS = $(PART_GDS)
+export WC_LIB_FILES += $(PART_WC_LIBS)
+export BC_LIB_FILES += $(PART_BC_LIBS)
+endif
+
 # Summary for the layout check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_SETTINGS)/layout_summary.tcl
