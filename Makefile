@@ -325,7 +325,9 @@ PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(UNIT)/base
 # Units laid out in parts
 # The RLS arithmetic is past the cell limit, so its gain and P update are laid out alone, with
 # their default parameters, which are those of their instances. The rest of the pipeline is
-# synthesized with the two as black boxes and places their abstracts as macros.
+# synthesized with the two as black boxes and places their abstracts as macros. The abstract of a
+# part is written from its final layout as it stands, because the flow's own target for it would
+# merge the GDS again.
 PNR_PARTS_bhr_rls := bhr_rls_gain bhr_rls_pupdate
 PNR_PART_UNITS := $(sort $(foreach unit,$(PNR_LIST),$(PNR_PARTS_$(unit))))
 PNR_PARTS = $(PNR_PARTS_$(UNIT))
@@ -377,7 +379,7 @@ else
 	if [ $$status -eq 0 ] && [ -n "$(filter $(UNIT),$(PNR_PART_UNITS))" ]; then \
 	  echo "Writing the abstract of $(UNIT)"; \
 	  $(call pnr_flow_cmd,$(UNIT),$(PNR_DIR)/synth/$(UNIT).v,$(PNR_DIR),$(strip \
-	    $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc,generate_abstract) \
+	    $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc,do-generate_abstract) \
 	    >> $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
 	fi; \
 	[ $$status -eq 0 ] || tail -n 30 $(PNR_DIR)/flow.log; \
