@@ -302,49 +302,251 @@ Failing ends
 Layout at closure
 -----------------
 
-The layout flow is limited to 40,000 cells a block, so the whole design (640,680 cells) and a whole lane (292,560 cells) cannot be laid out in one piece. At closure every unit is laid out by itself, from the same RTL, with one layout configuration (``syn/config.mk``) and the constraints above. The top module and its parameters are given on the command line, for example ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``, and the netlist comes from ``make synth`` with the same top and parameters.
+The layout flow takes at most 40,000 cells a block, so neither the whole design nor a whole lane is laid out in one piece. Each unit is synthesized alone from the RTL of the release and laid out from that netlist with one layout configuration (``syn/config.mk``) and the constraints above, at the slow and the fast corner of ASAP7. The flow is the stock OpenROAD flow of ``FLOW_HOME`` on the ``asap7`` platform, and it runs no synthesis of its own. The tools and their command lines are described in *Tools*.
+
+Running a layout
+~~~~~~~~~~~~~~~~
+
+You lay out one unit by naming its module and its parameters, for example::
+
+   make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'
+
+``make pnr`` without a unit lays out every unit of ``PNR_LIST`` in turn, goes on past a failure, and fails at the end if any layout failed. For each unit the target
+
+#. runs ``make synth TOP=UNIT SYNTH_PARAMS=PARAMS SYNTH_UNITS=`` into the unit's folder, and refuses a netlist of more than 40,000 cells,
+#. hands the netlist and ``syn/constraints.sdc`` to the flow as its synthesis results and runs it from floorplan to final report (4 to 7 minutes for 6,000 to 20,000 cells and 11 minutes for 40,000 on 3 cores of an idle machine, several times as long on a loaded one),
+#. runs ``syn/check_layout.py`` on the reports.
+
+The check fails when a report or a line of it is missing or cannot be read, when a net is left unrouted, when the router or the final design rule check reports a violation, or when the worst setup or hold slack is negative at either corner. The target also fails when a step of the flow fails.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 15 45
+   :widths: 25 20 55
 
-   * - Module
-     - Size
-     - Cells
-     - Notes
+   * - Variable
+     - Default
+     - Meaning
+   * - ``UNIT``, ``PARAMS``
+     - none
+     - Top module of the layout and its parameters as ``NAME=VALUE``
+   * - ``PNR_LIST``
+     - the units below
+     - Units that ``make pnr`` lays out, each as ``module`` or ``module:NAME=VALUE,NAME=VALUE``
+   * - ``PNR_CORES``
+     - 3
+     - Threads of each step of the flow
+
+Results
+~~~~~~~
+
+Every layout has a folder of its own, ``build/pnr/TAG``, which is cleared when the layout starts. The tag is the module name, followed for each parameter by a hyphen and the parameter with its equals sign dropped (``bhr_bmu-PATTERNS16``, ``bhr_lane_acs-BACKWARD1-CHAINED1``). Below it, ``M`` stands for the module name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - File in ``build/pnr/TAG``
+     - Contents
+   * - ``synth/M.v``, ``synth/*.rpt``
+     - Netlist and reports of synthesis
+   * - ``results/asap7/M/base/6_final.v``
+     - Routed netlist with top module ``M``, without fill, tap and decap cells. The register-file macros stay instances.
+   * - ``results/asap7/M/base/6_final.def``, ``6_final.odb``, ``6_final.spef``, ``6_final.gds``
+     - Routed layout, extracted parasitics and GDS
+   * - ``reports/asap7/M/base/6_layout_summary.rpt``
+     - Cells, macros, area, routed nets, design rule violations, worst setup and hold slack at each corner
+   * - ``reports/asap7/M/base/5_route_drc.rpt``, ``6_drc.rpt``
+     - Violations left by the router, and those of the design rule check of the final layout
+   * - ``logs/asap7/M/base/``
+     - Logs of the steps of the flow
+   * - ``synth.log``, ``flow.log``, ``layout.txt``
+     - Output of synthesis and of the flow, and the result line of the check
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``WC BC``
+     - The slow corner (SS, 0.63 V, 100 C) for setup and the fast one (FF, 0.77 V, 25 C) for hold. Every step repairs and times both.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_64x64``
+     - The register-file macro. Its one library is used at both corners, and ``GDS_ALLOW_EMPTY`` lets the GDS go without its layout.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45%, 0.60
+     - Room for the buffers of the reset and clock trees and of hold repair
+   * - ``MACRO_PLACE_HALO``
+     - 2 um
+     - Keeps the cells beside a macro close to its pins
+   * - ``PLACE_PINS_ARGS``
+     - every track
+     - The BMU has about 5,600 pins, more than a die of its size holds at every second track
+   * - ``HOLD_SLACK_MARGIN``
+     - 5 ps
+     - Hold is repaired a little past zero, because the layout is timed again after extraction
+
+The reset of a unit laid out alone arrives on ``rst_ni`` from the synchronizer of the top and is timed as an input. Its net gets buffers in layout like any other, and its recovery and removal checks count in the slack below.
+
+Layouts in parts
+~~~~~~~~~~~~~~~~
+
+The RLS arithmetic (``bhr_rls_math``) comes to 72,767 cells alone, so the adaptation pipeline is laid out in parts. Its gain (``bhr_rls_gain``) and P update (``bhr_rls_pupdate``) are laid out alone with their default parameters, which are those of their instances. A part routes on M2 to M5 only and gets a supply ring and pins on M5 (the platform's grid for a block), and after its layout the flow writes its abstract: a LEF view and a timing model at each corner. ``bhr_rls`` is then synthesized with the two parts as black boxes (``SYNTH_BLACKBOXES``) and laid out with their abstracts placed as macros, under the platform's grid for a layout with blocks, which straps over them on M6. ``make pnr UNIT=bhr_rls`` refuses to start until both parts have passed. The parts of each unit are listed in the Makefile as ``PNR_PARTS_UNIT``.
+
+The routed netlist of ``bhr_rls`` holds the parts as instances without a body. Paths through a part are timed from its timing model, which is taken from its routed layout.
+
+Layouts
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 9 9 8 7 7 7 7 5 11
+
+   * - Unit
+     - Parameters
+     - Cells, synthesis
+     - Cells, layout
+     - Area (um\ :sup:`2`)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Measured by
+   * - ``bhr_csr``
+     - default
+     - 18,136
+     - 20,421
+     - 3,076
+     - +341.7
+     - +42.7
+     - +514.1
+     - +16.0
+     - 0
+     - ``make pnr UNIT=bhr_csr``
+   * - ``bhr_lane_acs``
+     - default
+     - 6,193
+     - 7,767
+     - 922
+     - +491.4
+     - +17.0
+     - +580.7
+     - +31.0
+     - 0
+     - ``make pnr UNIT=bhr_lane_acs``
+   * - ``bhr_lane_acs``
+     - ``CHAINED=1``
+     - 8,429
+     - 10,107
+     - 1,159
+     - +424.7
+     - +14.4
+     - +543.4
+     - +27.8
+     - 0
+     - ``make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1``
+   * - ``bhr_lane_acs``
+     - ``BACKWARD=1``
+     - 5,957
+     - 7,547
+     - 901
+     - +487.8
+     - +16.8
+     - +574.3
+     - +29.1
+     - 0
+     - ``make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
+   * - ``bhr_lane_acs``
+     - ``BACKWARD=1 CHAINED=1``
+     - 8,475
+     - 10,295
+     - 1,173
+     - +411.5
+     - +16.3
+     - +539.3
+     - +31.3
+     - 0
+     - ``make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
+   * - ``bhr_lane_llr``
+     - default
+     - 14,278
+     - 18,014
+     - 2,371
+     - +901.0
+     - +47.1
+     - +1024.4
+     - +20.4
+     - 0
+     - ``make pnr UNIT=bhr_lane_llr``
    * - ``bhr_ingress``
-     - whole
-     - 10,516
-     - Holds the two sample stores (4 macros)
+     - default
+     - 12,168
+     - 13,575 and 4 macros
+     - 2,882
+     - +559.9
+     - +50.3
+     - +613.0
+     - +12.2
+     - 0
+     - ``make pnr UNIT=bhr_ingress``
    * - ``bhr_bmu``
      - ``PATTERNS=16``
      - 39,580
-     - Measured by ``make synth TOP=bhr_bmu SYNTH_PARAMS=PATTERNS=16 SYNTH_UNITS=``. A full BMU is about 77,700 cells.
-   * - ``bhr_lane_acs``
-     - whole
-     - 6,193 plain, 8,429 chained
-     - Laid out four times, forward and backward, each plain and chained. Measured forward by ``make synth TOP=bhr_lane_acs SYNTH_UNITS=``, with ``SYNTH_PARAMS=CHAINED=1`` for the chained engine.
-   * - ``bhr_lane_llr``
-     - whole
-     - 14,278
-     - Measured by ``make synth TOP=bhr_lane_llr SYNTH_UNITS=``
-   * - ``bhr_merge``
-     - whole
-     - 44,050
-     - Measured by ``make synth TOP=bhr_merge SYNTH_UNITS=``
-   * - ``bhr_coef``
-     - whole
-     - 31,887
-     - With the converter and the coefficient RAM (4 macros). Synthesized alone (``make synth TOP=bhr_coef SYNTH_UNITS=``) it comes to 36,729 cells, because no logic is shared with its neighbours.
-   * - ``bhr_csr``
-     - whole
-     - 687
-     -
+     - 47,017
+     - 6,218
+     - +359.1
+     - +43.3
+     - +795.4
+     - +19.1
+     - 0
+     - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
+   * - ``bhr_rls_gain``
+     - default
+     - 19,866
+     - 20,258
+     - 2,522
+     - +491.8
+     - +42.0
+     - +836.4
+     - +19.8
+     - 0
+     - ``make pnr UNIT=bhr_rls_gain``
 
-Note these limits of the plan:
+Every layout in the table passed the check. ``make pnr`` over the whole list was not run as one command. Each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The following units of the list have no result yet:
+
+- ``bhr_coef`` (39,557 cells and 4 macros) was still in the GDS merge of its first run when this table was written.
+- ``bhr_rls_pupdate`` (20,235 cells) was routed without a violation, but its abstract was still being written, so ``bhr_rls`` (the pipeline around the two parts) had not started.
+
+Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros. DRC is the number of violations of the router and of the final check together.
+
+Parts of the design that are not laid out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every module of ``rtl/bhr_ddnp.f`` is inside one of the layouts above, except the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Reason
+   * - ``bhr_ddnp``
+     - The whole design is far past the limit (see Results above).
+   * - ``bhr_rst_sync``
+     - Two flops, instantiated only in ``bhr_ddnp``
+   * - ``bhr_lane``
+     - The lane's own logic (step control, and the alpha buffer with its four macros) could only be laid out around its BMUs, recursion engines and LLR former as macros. A full BMU (about 77,700 cells) is past the limit and has no layout of its own to place, and a lane with reduced BMUs would feed constant branch costs into its engines, which would then be built far smaller than the real ones.
+   * - ``bhr_merge``, ``bhr_merge_fifo``
+     - The merge comes to 44,050 cells alone. Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change.
+
+Note these limits of the layouts:
 
 - A BMU with 16 pattern units drives its parity and snapshot nets into half the loads of the full unit. Its pattern units are identical, so the layout shows every path of one pattern unit, but the fan-out of these nets must be judged from ``make synth``.
-- The lane's own logic (step control and the alpha buffer with its four macros) is not laid out. A lane with fewer pattern units would feed constant branch costs into its ACS units, which would then be built far smaller than the real ones, so it is no substitute.
 - Paths between units are checked only in ``make synth`` and through the port budgets of the constraints. A unit laid out alone gives 30% of the period to each side of every port, which is stricter than most internal ports need.
-
-Each layout is run at the slow and fast corners of the platform (``CORNERS = WC BC``). The configuration takes the design name, the parameters and the netlist from the command line, and keeps to the variables of the OpenROAD flow.
+- No clock uncertainty is set, so setup and hold slack have no margin for jitter.
