@@ -336,8 +336,8 @@ The check fails when a report or a line of it is missing or cannot be read, when
      - 3
      - Threads of each step of the flow
 
-Results
-~~~~~~~
+Output folders
+~~~~~~~~~~~~~~
 
 Every layout has a folder of its own, ``build/pnr/TAG``, which is cleared when the layout starts. The tag is the module name, followed for each parameter by a hyphen and the parameter with its equals sign dropped (``bhr_bmu-PATTERNS16``, ``bhr_lane_acs-BACKWARD1-CHAINED1``). Below it, ``M`` stands for the module name.
 
