@@ -506,6 +506,17 @@ Layouts
      - +19.1
      - 0
      - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
+   * - ``bhr_coef``
+     - default
+     - 39,557
+     - 51,503 and 4 macros
+     - 7,731
+     - +234.0
+     - +42.2
+     - +462.5
+     - +18.8
+     - 0
+     - ``make pnr UNIT=bhr_coef``
    * - ``bhr_rls_gain``
      - default
      - 19,866
@@ -517,10 +528,20 @@ Layouts
      - +19.8
      - 0
      - ``make pnr UNIT=bhr_rls_gain``
+   * - ``bhr_rls_pupdate``
+     - default
+     - 20,235
+     - 20,658
+     - 2,568
+     - +468.1
+     - +51.8
+     - +837.7
+     - +21.7
+     - 0
+     - ``make pnr UNIT=bhr_rls_pupdate``
 
 Every layout in the table passed the check. ``make pnr`` over the whole list was not run as one command. Each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The following units of the list have no result yet:
 
-- ``bhr_coef`` (39,557 cells and 4 macros) was still in the GDS merge of its first run when this table was written.
 - ``bhr_rls_pupdate`` (20,235 cells) was routed without a violation, but its abstract was still being written, so ``bhr_rls`` (the pipeline around the two parts) had not started.
 
 Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros. DRC is the number of violations of the router and of the final check together.
