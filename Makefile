@@ -327,7 +327,8 @@ PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(UNIT)/base
 # their default parameters, which are those of their instances. The rest of the pipeline is
 # synthesized with the two as black boxes and places their abstracts as macros. The abstract of a
 # part is written from its final layout as it stands, because the flow's own target for it would
-# merge the GDS again.
+# merge the GDS again. The flow reads no parameters, so they are dropped from the instances of
+# the parts, whose values are the defaults.
 PNR_PARTS_bhr_rls := bhr_rls_gain bhr_rls_pupdate
 PNR_PART_UNITS := $(sort $(foreach unit,$(PNR_LIST),$(PNR_PARTS_$(unit))))
 PNR_PARTS = $(PNR_PARTS_$(UNIT))
@@ -370,6 +371,9 @@ else
 	if [ $$cells -gt $(PNR_CELL_LIMIT) ]; then \
 	  echo "make pnr: $(UNIT) is past the layout limit of $(PNR_CELL_LIMIT) cells"; exit 1; fi
 	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	@if [ -n "$(PNR_PARTS)" ]; then \
+	  sed -E -i 's/^( *)($(subst $(space),|,$(strip $(PNR_PARTS)))) #\(.*\) ([^ ]+ \()$$/\1\2 \3/' \
+	  $(PNR_RESULTS)/1_2_yosys.v; fi
 	@cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "Placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"
 	@start=$$(date +%s); \
