@@ -398,7 +398,7 @@ Layouts in parts
 
 The RLS arithmetic (``bhr_rls_math``) comes to 72,767 cells alone, so the adaptation pipeline is laid out in parts. Its gain (``bhr_rls_gain``) and P update (``bhr_rls_pupdate``) are laid out alone with their default parameters, which are those of their instances. A part routes on M2 to M5 only and gets a supply ring and pins on M5 (the platform's grid for a block), and after its layout the flow writes its abstract: a LEF view and a timing model at each corner. ``bhr_rls`` is then synthesized with the two parts as black boxes (``SYNTH_BLACKBOXES``) and laid out with their abstracts placed as macros, under the platform's grid for a layout with blocks, which straps over them on M6. ``make pnr UNIT=bhr_rls`` refuses to start until both parts have passed. The parts of each unit are listed in the Makefile as ``PNR_PARTS_UNIT``.
 
-The routed netlist of ``bhr_rls`` holds the parts as instances without a body. Paths through a part are timed from its timing model, which is taken from its routed layout.
+Synthesis writes the parameters of a black box on its instances, which the flow cannot read, so they are dropped from the netlist that the flow takes. Their values are the defaults with which the parts are laid out. The routed netlist of ``bhr_rls`` holds the parts as instances without a body. Paths through a part are timed from its timing model, which is taken from its routed layout.
 
 Layouts
 ~~~~~~~
