@@ -418,28 +418,6 @@ Layouts
      - Hold BC (ps)
      - DRC
      - Measured by
-   * - ``bhr_csr``
-     - default
-     - 18,136
-     - 20,421
-     - 3,076
-     - +341.7
-     - +42.7
-     - +514.1
-     - +16.0
-     - 0
-     - ``make pnr UNIT=bhr_csr``
-   * - ``bhr_lane_acs``
-     - default
-     - 6,193
-     - 7,767
-     - 922
-     - +491.4
-     - +17.0
-     - +580.7
-     - +31.0
-     - 0
-     - ``make pnr UNIT=bhr_lane_acs``
    * - ``bhr_lane_acs``
      - ``CHAINED=1``
      - 8,429
@@ -539,12 +517,43 @@ Layouts
      - +21.7
      - 0
      - ``make pnr UNIT=bhr_rls_pupdate``
+   * - ``bhr_rls``
+     - default
+     - 36,871
+     - 45,955 and 2 macros
+     - 18,938
+     - +196.3
+     - +43.4
+     - +442.5
+     - +17.4
+     - 0
+     - ``make pnr UNIT=bhr_rls``
+   * - ``bhr_rls_cand``
+     - default
+     - 1,375
+     - 1,737
+     - 241
+     - +948.2
+     - +25.8
+     - +1058.6
+     - +9.4
+     - 0
+     - ``make pnr UNIT=bhr_rls_cand``
+   * - ``bhr_rls_issue``
+     - default
+     - 2,010
+     - 2,554
+     - 316
+     - +313.7
+     - +24.4
+     - +493.3
+     - +12.9
+     - 0
+     - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check. ``make pnr`` over the whole list was not run as one command. Each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The following units of the list have no result yet:
+Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
-- ``bhr_rls_pupdate`` (20,235 cells) was routed without a violation, but its abstract was still being written, so ``bhr_rls`` (the pipeline around the two parts) had not started.
-
-Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros. DRC is the number of violations of the router and of the final check together.
+Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,200 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
 Parts of the design that are not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -564,7 +573,7 @@ Every module of ``rtl/bhr_ddnp.f`` is inside one of the layouts above, except th
    * - ``bhr_lane``
      - The lane's own logic (step control, and the alpha buffer with its four macros) could only be laid out around its BMUs, recursion engines and LLR former as macros. A full BMU (about 77,700 cells) is past the limit and has no layout of its own to place, and a lane with reduced BMUs would feed constant branch costs into its engines, which would then be built far smaller than the real ones.
    * - ``bhr_merge``, ``bhr_merge_fifo``
-     - The merge comes to 44,050 cells alone. Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change.
+     - The merge comes to 44,050 cells alone (``make synth TOP=bhr_merge SYNTH_UNITS=``, see the table of units above). Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change.
 
 Note these limits of the layouts:
 
