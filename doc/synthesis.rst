@@ -418,6 +418,28 @@ Layouts
      - Hold BC (ps)
      - DRC
      - Measured by
+   * - ``bhr_csr``
+     - default
+     - 18,136
+     - 20,533
+     - 3,084
+     - +299.5
+     - +41.0
+     - +492.6
+     - +13.4
+     - 0
+     - ``make pnr UNIT=bhr_csr``
+   * - ``bhr_lane_acs``
+     - default
+     - 6,193
+     - 7,731
+     - 918
+     - +498.5
+     - +17.3
+     - +579.8
+     - +28.9
+     - 0
+     - ``make pnr UNIT=bhr_lane_acs``
    * - ``bhr_lane_acs``
      - ``CHAINED=1``
      - 8,429
