@@ -245,7 +245,8 @@ FORMAL_SIM_DIR := $(FORMAL_DIR)/sim/$(SIM)
 FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \
   formal_merge:tb_merge_check:+cycles=200000 \
   formal_rls_issue:tb_rls_issue_check:+cycles=200000 \
-  formal_coef:tb_coef_check:+cycles=200000
+  formal_coef:tb_coef_check:+cycles=200000 \
+  formal_rls_cand:tb_rls_cand_check:+cycles=200000
 FORMAL_TEST_NAMES := $(foreach test,$(FORMAL_TESTS),$(call test_name,$(test)))
 
 formal: formal-proofs formal-sim

@@ -1,0 +1,2 @@
+formal/bhr_rls_cand_check.sv
+formal/tb_rls_cand_check.sv
