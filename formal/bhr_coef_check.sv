@@ -319,6 +319,9 @@ module bhr_coef_check
   logic events_exact;
   logic active_ram_by_pass;
   logic active_det_by_pass;
+  logic head_ready;
+  logic hold_exact;
+  logic apply_exact;
 
   assign flip_owned = !checked_q || ((entry_select_o ^ select_q) & ~flip_allowed_q) == '0;
   assign clean_owned = !checked_q || ((dirty_q & ~entry_dirty_o) & ~clean_allowed_q) == '0;
@@ -327,6 +330,9 @@ module bhr_coef_check
   assign apply_in_order = !apply || level_q != '0 && u_coef.status_head == head;
   assign ready_exact = status_ready_o == (level_q != LevelW'(STATUS_DEPTH) && !init_busy_o);
   assign events_exact = ev.status_applied || ev.status_dropped ? apply_q : !apply_q;
+  assign head_ready = level_q != '0 && head_clear && !bank_pending_i;
+  assign hold_exact = hold_o == (init_busy_o || bank_pending_i || head_ready);
+  assign apply_exact = apply == (head_ready && !inflight_i);
   assign active_ram_by_pass = !ram_we ||
       ram_waddr[PAT_W] != entry_select_o[ram_waddr[PAT_W-1:0]] || pass_write;
   assign active_det_by_pass = !conv_valid[ConvStages-1] ||
@@ -492,6 +498,8 @@ module bhr_coef_check
       assert (apply_in_order);
       assert (ready_exact);
       assert (events_exact);
+      assert (hold_exact);
+      assert (apply_exact);
       assert (active_ram_by_pass);
       assert (active_det_by_pass);
       assert (queue_exact);
@@ -535,6 +543,8 @@ module bhr_coef_check
   `BHR_ASSERT(ApplyInOrder_A, apply_in_order)
   `BHR_ASSERT(ReadyExact_A, ready_exact)
   `BHR_ASSERT(EventsExact_A, events_exact)
+  `BHR_ASSERT(HoldExact_A, hold_exact)
+  `BHR_ASSERT(ApplyExact_A, apply_exact)
   `BHR_ASSERT(ActiveRamByPass_A, active_ram_by_pass)
   `BHR_ASSERT(ActiveDetByPass_A, active_det_by_pass)
   `BHR_ASSERT(QueueExact_A, queue_exact)
