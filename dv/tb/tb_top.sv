@@ -46,6 +46,8 @@ module tb_top;
       .pslverr_o      (tb_if.pslverr)
   );
 
+  bind bhr_ddnp bhr_progress_check u_progress_check (.*);
+
   // Candidate records from inside the block, for their checker
   bhr_cand_if cand_if (.clk_i(clk));
   assign cand_if.valid = u_dut.cand_valid;
