@@ -11,6 +11,10 @@ module bhr_merge_check
     parameter int unsigned SlotSpacing = SLOT_CYCLES,
     // Cycles a written window may wait for the output once every earlier position is handed
     parameter int unsigned ProgressBound = 8,
+    // Lanes hand on the schedule of a full-rate input and the output is always ready
+    parameter bit Paced = 1'b0,
+    // Cycles from the write of the watched LLR to its output beat, checked when Paced
+    parameter int unsigned LatencyBound = 3 * WIN_BITS / 2,
     localparam int unsigned BeatWidth = WIN_IDX_W - 1
 ) (
     input logic clk_i,
@@ -28,6 +32,7 @@ module bhr_merge_check
     input bhr_llr_t                 llr_i        [2],
     input logic                     watch_i,
     input logic     [WIN_IDX_W-1:0] watch_index_i,
+    input logic                     watch_lane_i,
     input logic                     m_ready_i,
 
     output logic idle_o,
@@ -71,6 +76,7 @@ module bhr_merge_check
   logic signed [LeadWidth-1:0] lead_q;
   logic hand[NumLanes];
   logic arm[NumLanes];
+  logic can_arm[NumLanes];
   logic write_done[NumLanes];
 
   // Merge ports
@@ -108,8 +114,9 @@ module bhr_merge_check
       assign lead_ok = -lead_q <= LeadOne;
     end
     assign hand[lane] = hand_i[lane] && free && credit_ok && lead_ok;
-    assign arm[lane] = hand[lane] && !empty_i[lane] && watch_i && !watching_q &&
-        (lane == 0 || !arm[0]);
+    // Two windows handed together are watched by the lane that watch_lane_i names
+    assign can_arm[lane] = hand[lane] && !empty_i[lane] && watch_i && !watching_q;
+    assign arm[lane] = can_arm[lane] && (!can_arm[1-lane] || watch_lane_i == lane[0]);
 
     assign win_valid[lane] = hand[lane];
     assign win[lane] = '{
@@ -329,6 +336,31 @@ module bhr_merge_check
     end
   end
 
+  // Count the cycles from the write of the watched LLR until it leaves
+  localparam int unsigned AgeWidth = 10;
+  logic [AgeWidth-1:0] watch_age_q;
+  logic watch_left_q;
+  logic watch_waiting;
+
+  assign watch_waiting = watching_q && captured_q && !watch_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_age_q  <= '0;
+      watch_left_q <= 1'b0;
+    end else if (arm[0] || arm[1]) begin
+      watch_age_q  <= '0;
+      watch_left_q <= 1'b0;
+    end else begin
+      if ((capture != '0 || watch_waiting) && watch_age_q != '1) begin
+        watch_age_q <= watch_age_q + 1'b1;
+      end
+      if (watch_out) begin
+        watch_left_q <= 1'b1;
+      end
+    end
+  end
+
   // Count releases ahead of the windows that left, and cycles a ready window waits
   logic [1:0] released_ahead_q[NumLanes];
   logic [1:0] released_ahead_d[NumLanes];
@@ -373,6 +405,8 @@ module bhr_merge_check
   logic progress;
   logic release_in_step;
   logic queue_room;
+  logic watch_in_time;
+  logic paced;
 
   assign m_fields = m_data;
   assign last_expected = current.last && out_beat_q == current.beats;
@@ -386,6 +420,17 @@ module bhr_merge_check
   assign candidate_exact = cand_valid == transfer;
   assign progress = starved_q < ProgressWidth'(ProgressBound);
   assign release_in_step = released_ahead_d[0] != 2'd3 && released_ahead_d[1] != 2'd3;
+  // Pace the lanes as a full-rate input does. Lane 0 asks to hand in every cycle, and lane 1
+  // asks half a slot after lane 0 has handed. The paced check times the watched bit only, so it
+  // also fixes the values the order checks leave free, to keep the search short.
+  logic half_slot;
+
+  assign half_slot = since_q[0] >= SpacingWidth'(SlotSpacing / 2 - 1) &&
+      since_q[0] < SpacingWidth'(SlotSpacing - 1);
+  assign paced = hand_i[0] && hand_i[1] == half_slot && m_ready_i && tag_i[0] == '0 &&
+      tag_i[1] == '0 && training_i == '0 && first_i == '0 && last_i == '0 && llr_i[0] == '0 &&
+      llr_i[1] == '0;
+  assign watch_in_time = !Paced || !watch_waiting || watch_age_q <= AgeWidth'(LatencyBound);
   assign queue_room = !(hand[0] && descriptor_full[0]) && !(hand[1] && descriptor_full[1]) &&
       !(take && !taken.empty && window_full);
 
@@ -425,6 +470,9 @@ module bhr_merge_check
 
   always_comb begin
     assume (rst_ni == !first_q);
+    if (Paced) begin
+      assume (paced);
+    end
   end
 
   // Check order, framing, progress and buffer release
@@ -441,6 +489,7 @@ module bhr_merge_check
       assert (progress);
       assert (release_in_step);
       assert (queue_room);
+      assert (watch_in_time);
     end
   end
 
@@ -465,6 +514,10 @@ module bhr_merge_check
   `BHR_ASSERT(Progress_A, progress)
   `BHR_ASSERT(ReleaseInStep_A, release_in_step)
   `BHR_ASSERT(QueueRoom_A, queue_room)
+  `BHR_ASSERT(WatchInTime_A, watch_in_time)
+  if (Paced) begin : g_paced
+    `BHR_ASSUME(Paced_M, paced)
+  end
 
   `BHR_COVER(
       LanesFull_C,

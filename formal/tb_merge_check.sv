@@ -15,9 +15,11 @@ module tb_merge_check;
   localparam int unsigned MinWindows = 100;
   localparam int unsigned MinWatched = 50;
 
-  // The lane slot spacing, and the shorter spacing of the proofs
-  localparam int unsigned NumHarnesses = 2;
-  localparam int unsigned Spacing[NumHarnesses] = '{SLOT_CYCLES, 2};
+  // The lane slot spacing, and the shorter spacing of the proofs, then lanes at full rate
+  localparam int unsigned NumHarnesses = 3;
+  localparam int unsigned Spacing[NumHarnesses] = '{SLOT_CYCLES, 2, SLOT_CYCLES};
+  localparam bit Paced[NumHarnesses] = '{1'b0, 1'b0, 1'b1};
+  localparam int unsigned PacedHarness = 2;
 
   logic clk;
   logic rst_n;
@@ -31,6 +33,7 @@ module tb_merge_check;
   bhr_llr_t llr[NumHarnesses][2];
   logic watch[NumHarnesses];
   logic [WIN_IDX_W-1:0] watch_index[NumHarnesses];
+  logic watch_lane[NumHarnesses];
   logic m_ready[NumHarnesses];
   logic idle[NumHarnesses];
   logic window_out[NumHarnesses];
@@ -38,7 +41,8 @@ module tb_merge_check;
 
   for (genvar harness = 0; harness < NumHarnesses; harness++) begin : g_harness
     bhr_merge_check #(
-        .SlotSpacing(Spacing[harness])
+        .SlotSpacing(Spacing[harness]),
+        .Paced      (Paced[harness])
     ) u_check (
         .clk_i        (clk),
         .rst_ni       (rst_n),
@@ -52,6 +56,7 @@ module tb_merge_check;
         .llr_i        (llr[harness]),
         .watch_i      (watch[harness]),
         .watch_index_i(watch_index[harness]),
+        .watch_lane_i (watch_lane[harness]),
         .m_ready_i    (m_ready[harness]),
         .idle_o       (idle[harness]),
         .window_out_o (window_out[harness]),
@@ -101,7 +106,20 @@ module tb_merge_check;
     end
     watch[harness] = chance(60);
     watch_index[harness] = WIN_IDX_W'($urandom);
+    watch_lane[harness] = chance(50);
     m_ready[harness] = draining || chance(ready_percent[harness]);
+
+    // Hand on the full-rate schedule and keep the output ready, with the fields the paced check
+    // fixes
+    if (Paced[harness]) begin
+      hand[harness] = {g_harness[PacedHarness].u_check.half_slot, 1'b1};
+      m_ready[harness] = 1'b1;
+      tag[harness] = '{default: '0};
+      training[harness] = '0;
+      first[harness] = '0;
+      last[harness] = '0;
+      llr[harness] = '{default: '0};
+    end
   endtask
 
   task automatic pick_phase(input int harness);
@@ -171,7 +189,7 @@ module tb_merge_check;
     for (int unsigned cycle = 0; cycle < DrainCycles && !all_idle(); cycle++) begin
       for (int harness = 0; harness < NumHarnesses; harness++) begin
         drive_cycle(harness, 1'b1);
-        if (cycle >= CatchUpCycles) begin
+        if (cycle >= CatchUpCycles && !Paced[harness]) begin
           hand[harness] = '0;
         end
       end
