@@ -220,7 +220,7 @@ The harness counts windows modulo 8 while the buffers wrap modulo 3, so these in
      - 16 cycles, 54 s
      - 4-bit windows, paced. Four slots of each lane, every buffer reused once.
    * - ``window4_bmc_full`` of ``merge_paced.sby``
-     - 20 cycles, PACED_FULL_TIME
+     - 20 cycles, 325 s
      - The same, five slots of each lane. Run by ``make formal-full`` only.
 
 Note that the merge relies on the slot spacing. With descriptors of one lane in consecutive cycles its descriptor queue of four overflows (``DescRoom_A``). Any spacing of two cycles or more passes in simulation.
