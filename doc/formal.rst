@@ -15,7 +15,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - Target or variable
      - Meaning
    * - ``formal-proofs``
-     - Runs every task of every ``formal/*.sby`` file through ``formal/run_proofs.sh``, each task in its own work folder under ``build/formal/proofs``. The target fails on any task that ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR), and when SymbiYosys is missing.
+     - Runs every task of every ``formal/*.sby`` file, except the tasks whose names end in ``_full``, through ``formal/run_proofs.sh``, each task in its own work folder under ``build/formal/proofs``. The target fails on any task that ends in anything but PASS (FAIL, UNKNOWN, TIMEOUT or ERROR), and when SymbiYosys is missing.
    * - ``formal-full``
      - Runs the tasks whose names end in ``_full``. These are deeper forms of CI tasks, too long for CI, and ``make formal`` leaves them out.
    * - ``formal-sim``
