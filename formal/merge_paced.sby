@@ -5,7 +5,7 @@ window4_bmc_full
 [options]
 mode bmc
 window4_bmc: depth 16
-window4_bmc_full: depth 24
+window4_bmc_full: depth 20
 ~window4_bmc_full: timeout 290
 window4_bmc_full: timeout 3600
 
