@@ -57,17 +57,25 @@ sim_fail_re_verilator := %(Error|Fatal)
 coverage_report_cmd = $(VERILATOR_COVERAGE) --annotate $(1) --annotate-all --annotate-min 1 \
   --write $(2) --write-info $(3) $(4)
 
-# Coverage summary of the design, read from the merged data
-# Arguments: merged data file, exclusion file, design sources, lowest percentage per file.
+# Coverage summary of the design and its cover points, read from the merged data
+# Arguments: merged data file, exclusion file, design sources, lowest percentage per file, list
+# of points left unhit, testbench files that declare covergroups.
 # verilator_coverage prints one figure over all files and kinds. Its info file makes a branch of
 # every point on a line that holds more than one, blocks included, and none of a case arm alone
 # on its line, so the points are counted here. A point is keyed by file, line, column and kind,
 # which merges the instances and parameter sets of a module. Points of kind "block" are
 # statement blocks. Every other kind (if, else, elsif, case, cond_then, cond_else) is one arm
 # of a decision, whether Verilator types it "line" or "branch". A line is covered when a point
-# whose span holds it was hit.
-coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -f tools/coverage_summary.awk $(2) $(1)
+# whose span holds it was hit. Cover properties are the points of kind "user", named by module
+# and label, and covergroup bins are the points of kind "covergroup", named by group, coverpoint
+# or cross and bin. Ignore and illegal bins carry a bin type and are not counted.
+coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -v exclusion_file=$(2) \
+  -v unhit_file=$(5) -v benches='$(6)' -f tools/coverage_summary.awk $(2) $(5) $(1)
 
+# Check that every excluded range of design lines still starts, and ends, on the line its
+# fragment names. Argument: exclusion file.
+coverage_exclusions_cmd = awk -v mode=exclusions -v exclusion_file=$(1) \
+  -f tools/coverage_summary.awk $(1)
 
 # Versions, as the tools print them
 VERSION_TOOLS = $(POPPY) $(GATESYN) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT)
