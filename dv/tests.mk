@@ -46,3 +46,7 @@ TESTS += \
   erasure_burst_bank:tb_top:+TEST=erasure_burst_bank,+SEED=53 \
   stats_random:tb_top:+TEST=stats_random,+SEED=54,+SECTORS=6 \
   status_queue_full:tb_top:+TEST=status_queue_full,+SEED=55
+
+# Cover point tests
+TESTS += \
+  buffers_ahead:tb_top:+TEST=buffers_ahead,+SEED=81
