@@ -179,11 +179,16 @@ test-%: $(RTL_LIST)
 
 # Coverage
 # Every test runs, and the figures are written even when one fails, but the target then fails.
+# Stale exclusions stop the target before the tests, because they would hide other lines.
 COVERAGE_LIMIT ?= 90
+COVERAGE_UNHIT := dv/coverage_unhit.txt
 RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
+COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
+
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
+	@$(call coverage_exclusions_cmd,$(COVERAGE_EXCLUSIONS))
 	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
@@ -192,8 +197,8 @@ coverage:
 	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) > $(COVERAGE_DIR)/annotate.log 2>&1 || { \
 	  cat $(COVERAGE_DIR)/annotate.log; echo "verilator_coverage failed"; exit 1; }; \
 	set -o pipefail; $(call coverage_summary_cmd,$(COVERAGE_DIR)/merged.dat,$(strip \
-	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT)) | tee $(COVERAGE_DIR)/summary.txt \
-	  || status=1; \
+	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT),$(COVERAGE_UNHIT),$(strip \
+	  $(COVERAGE_BENCHES))) | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
