@@ -128,27 +128,27 @@ Tests
    * - ``smoke``
      - Six sectors from one beat to 700 beats at full rate.
      - 
-     - sector lengths
+     - ``sector_cg``
    * - ``sector_lengths``
      - Back-to-back sectors of 1, 2, 31, 32, 33, 63, 64, 65 and more beats, then random sectors with input gaps, 70% output ready and new controls every six sectors.
      - every length from one beat
-     - sector lengths
+     - ``sector_cg``
    * - ``stall_finding1``
      - Long sectors with an output stall of 1,000 to 5,000 cycles, started at points spread over two window periods of output, with input offered every cycle.
      - finding 1, stalls of thousands of cycles mid-window
-     - stall lengths and phases, buffers ahead while blocked
+     - ``stall_cg``, ``buffer_cg``
    * - ``stall_random``
      - Random sectors under random stalls of 300 to 6,000 cycles.
      - finding 1, long stalls
-     - stall lengths
+     - ``stall_cg``
    * - ``stall_out_of_order``
      - Output held from reset while sector 1 (windows 0 to 2), sector 2 (windows 6 to 10) and sector 3 (from window 14) arrive, so that lane 0 holds windows 0 and 2 and lane 1 runs ahead. Window 6 must not see sector 3's samples after the output resumes.
      - finding 1, lanes out of order
-     - buffers ahead while blocked
+     - ``buffer_cg``
    * - ``one_beat_between``
      - A one-beat sector (and two in a row) between a long sector and the next.
      - finding 2
-     - sector lengths
+     - ``sector_cg``
    * - ``pause_after_one_beat``
      - A sector whose successor pauses for 3,000 cycles after one beat. The first sector must drain before the successor resumes, and its latency is measured.
      - finding 2
@@ -164,19 +164,19 @@ Tests
    * - ``apriori_extremes``
      - A-priori LLRs of -32 and +31 on every bit with SA of 4095, 16 and 0, over low-noise, random and capped samples.
      - finding 9
-     - a-priori extremes
+     - a-priori extremes, required by the test
    * - ``erasure_bursts``
      - Bursts across a window boundary, at the sector start and end, single erasures at window edges, a wholly erased sector, erasures exactly 63 and 64 bits after a bit, and clipped samples with ``CLIP_ERASE`` off and on.
      - bursts at window and sector edges
-     - erasure positions, clipped bits
+     - ``erase_cg``, and clipped bits with ``CLIP_ERASE`` off and on, required by the test
    * - ``apb_during_sector``
      - Random bank writes, reads, control writes, commits and discards during sectors, then first beats in the cycle of a register write, a command and a bank write.
      - APB writes during a sector, meetings
-     - APB address classes, meetings
+     - ``apb_cg``, ``meeting_cg``
    * - ``bank_commands``
      - Register masks and byte strobes, field writes with strobes, commit and discard, a pass from a new target, variance and delta, and a new configuration written during a pass, which must wait for the next pass.
      - firmware commit and discard
-     - APB address classes
+     - ``apb_cg``
    * - ``bank_field_after_discard``
      - A whole entry written and discarded, then one field written. The rest of the entry must come from the active copy, before and after a commit.
      - finding 3
@@ -188,7 +188,7 @@ Tests
    * - ``apb_errors``
      - Unmapped addresses, fields 9 to 15, writes to read-only registers and to the active window and entry states, also during a pass and during a sector.
      - PSLVERR cases
-     - APB address classes
+     - ``apb_cg``
    * - ``reset_mid_traffic``
      - Six resets during sectors, stalls, statuses and a waiting bank write. An ID read, a beat and a status are offered in the first cycle after reset, and the read must complete there.
      - reset alone, first cycle after reset
@@ -196,7 +196,7 @@ Tests
    * - ``status_queue``
      - Statuses back to back, during a pass and with gaps, with ``STATUS`` and ``DROPPED_STATUS_COUNT`` read throughout.
      - status queue full, dropped statuses
-     - status queue full
+     - ``bhr_csr.BankWaitsForInit_C``, and a full status queue, required by the test
    * - ``init_during_sector``
      - ``CMD.INIT`` (also restarted, and with commit and discard) during a sector from a changed target. Input must wait, the sector keeps its snapshot and the next sector sees the new bank.
      - init command during a sector
@@ -204,31 +204,35 @@ Tests
    * - ``framing_errors``
      - Tag and training changes inside a sector, both in one beat, a sector of 40,962 bits, and clears of each sticky bit.
      - over-length sector
-     - sector lengths
+     - ``sector_cg``
    * - ``throughput``
      - Three back-to-back sectors of 40,960 bits with output ready high.
      - finding 2, full-length sector
-     - sector lengths
+     - ``sector_cg``
    * - ``random_a``, ``random_b``
      - Everything at once on two seeds: random sectors, stalls, statuses and APB traffic.
      - 
-     - all
+     - every covergroup
    * - ``error_clear_meeting``
      - An ``ERROR`` clear completing from five cycles before to eight cycles after the beat that changes the tag or the training flag. A clear up to the beat's cycle must leave the bit set, and a clear more than three cycles after it must clear the bit. Clears in between are not judged. The model sets the bit at the beat, so the test sets it again when the clear falls in the beat's cycle.
      - set and clear in one cycle
-     - 
+     - ``bhr_csr.ErrorSetAndClear_C``
    * - ``overlength_long``
      - A sector 300 beats past 40,960 bits with a tag change before the limit and a training change after it, then a sector two beats past the limit. ``OVERLENGTH`` is set and ``FRAMING_COUNT`` counts each sector once for its length.
      - beats past the limit
-     - sector lengths
+     - ``sector_cg``
    * - ``stall_phases``
      - Output stalls of 1, 6, 40, 300, 1,500 and 4,500 cycles, each from the first, the 14th and the last beat of a window.
      - every stall length at every phase
-     - stall lengths and phases
+     - ``stall_cg``
    * - ``bank_conversion_rails``
      - Every field of every entry on either side of a saturation point of the conversion, or at an end of its range, then sectors detected with that bank. The test also requires that the model gives other LLRs for at least one of these sectors when the means and taps wrap instead of saturating.
      - saturating conversion
      - 
+   * - ``buffers_ahead``
+     - The output held behind a sector of one window, then sectors of 1, 40, 100, 135, 170, 200 and 300 beats. The input takes the next sector and blocks, so each length puts another number of windows ahead of the output (1, 2, 4, 5, 6, 7 and 10 with seed 81). The test requires every bin of ``ahead_cp`` while blocked.
+     - buffers ahead of a held output
+     - ``buffer_cg``
 
 Measurements
 ~~~~~~~~~~~~
@@ -254,43 +258,93 @@ Measurements are printed as ``make test measurement`` lines, and a miss fails th
 Cover points
 ~~~~~~~~~~~~
 
-The covergroups are in ``bhr_coverage``. ``make coverage`` reads them from the Verilator database, and every test prints the same counts in its last lines.
+Every cover point of the plan is a covergroup bin of a testbench or a cover property of the RTL, and it is named here as ``make coverage`` names it in ``build/coverage/summary.txt``. A bin is named by covergroup, coverpoint or cross, and bin (``stall_cg.length_phase_cross.huge_x_window_end``), and a cover property by module and label (``bhr_csr.ErrorSetAndClear_C``). ``make coverage`` fails when a point is never hit, unless it is listed with its reason in ``dv/coverage_unhit.txt`` (see `Coverage`_). The top-level covergroups are in ``bhr_coverage``, and every test prints the counts behind them in its last lines.
 
-.. list-table::
+.. list-table:: Covergroups of the top-level testbench
    :header-rows: 1
-   :widths: 25 75
+   :widths: 22 78
 
-   * - Cover point
-     - Bins
-   * - Sector length
-     - One beat, under 64 bits, a multiple of 64 bits, a short last window, 40,960 bits, over 40,960 bits
-   * - Erasure position
-     - Window start, window end, sector start, sector end, a burst across a window boundary
-   * - Stall length and phase
-     - 1, 2 to 15, 16 to 255, 256 to 1,023, 1,024 to 4,095 and 4,096 or more cycles, crossed with the output beat's place in its window
-   * - APB address class
-     - Each register group, both windows, entry states, window holes and unmapped addresses, crossed with read and write
-   * - Meeting
-     - A first beat accepted in the cycle a register write, a command or a bank write completes
-   * - Buffers ahead
-     - Windows accepted but not yet sent (input beats less output beats) when a long output stall has held the input for 64 cycles, which is how the lanes' full buffers show at the ports
-   * - Issue outcome
-     - Issued, skipped for a hold (pass, bank window access or ready status), skipped for an update of the pattern in flight, skipped for another owner, each crossed with training and decision-directed sectors
-   * - Status outcome
-     - Applied as a pass, applied as a fail, dropped, waited for a sector of its tag, waited for updates in flight
-   * - Divergence
-     - A read of ``DIVERGE_COUNT`` that returns a count above zero and equals the model
-   * - Bank window access
-     - An access that became pending with or without updates in flight, crossed with read and write
-   * - Clear meeting an event
-     - ``CMD.CLEAR_STATS`` with no counter event near it, with an event four cycles before it (cleared), with an event in the last four cycles (kept), or both
-   * - Quality capture
-     - A sector under 64 bits, a sector of 64 to 40,959 bits, a sector of 40,960 bits or more
+   * - Covergroup
+     - Coverpoints and bins
+   * - ``sector_cg``
+     - ``length_cp``: one beat, under 64 bits, a multiple of 64 bits, a short last window, 40,960 bits, over 40,960 bits
+   * - ``erase_cg``
+     - ``place_cp``: an erased bit at a window start, at a window end, at the sector start, at the sector end, and a burst across a window boundary
+   * - ``stall_cg``
+     - ``length_cp`` (1, 2 to 15, 16 to 255, 256 to 1,023, 1,024 to 4,095 and 4,096 or more cycles) crossed with ``phase_cp`` (the stalled output beat first, inside or last in its window)
+   * - ``apb_cg``
+     - ``class_cp`` (each register group, both windows, entry states, window holes and unmapped addresses) crossed with ``write_cp`` (read or write), and ``error_cp`` (PSLVERR)
+   * - ``meeting_cg``
+     - ``kind_cp``: a first beat accepted in the cycle a register write, a command or a bank write completes
+   * - ``buffer_cg``
+     - ``ahead_cp`` (windows accepted but not yet sent, that is input beats less output beats, from 0 to 3, each of 4 to 7, and 8 or more) crossed with ``blocked_cp`` (sampled when a long output stall has held the input for 64 cycles, which is how the lanes' full buffers show at the ports)
+   * - ``issue_cg``
+     - ``outcome_cp`` (issued, skipped for a hold, skipped for an update of the pattern in flight, skipped for another owner) crossed with ``training_cp`` (training or decision-directed sector)
+   * - ``status_cg``
+     - ``outcome_cp``: applied as a pass, applied as a fail, dropped, waited for a sector of its tag, waited for updates in flight
+   * - ``divergence_cg``
+     - ``seen_cp``: a read of ``DIVERGE_COUNT`` that returns a count above zero and equals the model
+   * - ``bank_access_cg``
+     - ``waited_cp`` (an access that became pending with or without updates in flight) crossed with ``write_cp``
+   * - ``clear_cg``
+     - ``meeting_cp``: ``CMD.CLEAR_STATS`` with no counter event near it, with an event four cycles before it (cleared), with an event in the last four cycles (kept), or both
+   * - ``quality_cg``
+     - ``length_cp``: quality figures captured for a sector under 64 bits, of 64 to 40,959 bits, and of 40,960 bits or more
+
+The unit testbenches have covergroups of their own, which *Unit testbenches* describes with their corners: ``bmu_cg`` (``tb_bmu``), ``slot_cg`` and ``llr_cg`` (``tb_lane``), ``rls_issue_cg`` (``tb_rls``) and ``rls_math_cg`` (``tb_rls_math``). A coverpoint without bins of its own has Verilator's automatic bins (``auto_0`` and up, over the values that are not ignored), and a bin array has one bin for each value of its range (``value[0]`` for the first).
+
+``slot_cg.jobs_cp`` ignores seven job sets {FA, F, BA, B}, read as a 4-bit value with FA as its top bit, because the slot table cannot produce them. In the slot of position n, FA and BA work on window n - 1, F on window n - 2 and B on window n - 4, and three empty positions separate two sectors. BA runs only when window n - 1 is not the first of its sector, so window n - 2 belongs to the same sector and F runs too, which rules out 2, 3, 10 and 11. FA and F together have windows n - 1 and n - 2 in one sector, so BA runs as well, which rules out 12 and 13. FA without F makes window n - 1 the first of its sector, with positions n - 2 to n - 4 empty, so B cannot run, which rules out 9. The ignored sets are left out of ``jobs_spacing_cross`` too.
+
+.. list-table:: Cover properties of the RTL
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Cover properties
+   * - ``bhr_ingress_sched``
+     - ``CreditReturnStart_C``
+   * - ``bhr_lane``
+     - ``SlotsBackToBack_C``, ``FromForwardAcq_C``, ``FromBackwardAcq_C``, ``ReadBeforeWrite_C``
+   * - ``bhr_merge``
+     - ``CreditMargin_C``, ``Bypass_C``, ``SkidUsed_C``, ``BackToBack_C``
+   * - ``bhr_rls_cand``
+     - ``SkipDisabled_C``, ``SkipShortContext_C``, ``SkipLowConfidence_C``, ``SkipErasureBehind_C``, ``SkipErasureAhead_C``, ``SecondBitIgnored_C``, ``SecondBitChosen_C``, ``MarginMaxNoErasure_C``, ``ErasureAtMarginAhead_C``, ``ErasureAtMarginBehind_C``, ``ErasureMarginMaxAhead_C``
+   * - ``bhr_rls_issue``
+     - ``Issue_C``, ``SkipHold_C``, ``SkipBusy_C``, ``SkipOwner_C``, ``IssueFromShadow_C``, ``HazardEveryCycle_C``
+   * - ``bhr_rls_math``
+     - ``Tap1Bad_C``, ``Tap2Bad_C``, ``VarLow_C``, ``VarHigh_C``
+   * - ``bhr_rls_gain``
+     - ``QuadNegative_C``, ``Pi1Saturated_C``, ``Pi2Saturated_C``, ``Gain1Saturated_C``, ``Gain2Saturated_C``
+   * - ``bhr_rls_pupdate``
+     - ``P11Negative_C``, ``P11OverLimit_C``, ``P22Negative_C``, ``P22OverLimit_C``, ``P12Range_C``
+   * - ``bhr_csr``
+     - ``BankWaitsForInit_C``, ``ErrorSetAndClear_C``, ``ClearStats_C``, ``FirmwareTook_C``
+   * - ``bhr_csr_counter``
+     - ``ClearWithStep_C``
+   * - ``bhr_csr_stats``
+     - ``PatternBackToBack_C``
+   * - ``bhr_csr_quality``
+     - ``BackToBackSectors_C``, ``BitsAtCap_C``
+   * - ``bhr_rst_sync``
+     - ``Release_C``
+
+The unit notes describe what each property shows. A point is counted over every instance of its module and every testbench that builds it.
 
 Coverage
 --------
 
-``make coverage`` runs every test of ``dv/tests.mk`` and ``dv/unit.mk`` under Verilator with ``--coverage-line`` and ``--coverage-user``, merges the data of all runs and writes the figures of every design file to ``build/coverage/summary.txt``, with annotated sources in ``build/coverage/annotated``. The target fails when a test fails or when a file with coverage points is below 90% of its lines or of its branches (``COVERAGE_LIMIT``). It takes about five minutes on two jobs.
+``make coverage`` runs every test of ``dv/tests.mk`` and ``dv/unit.mk`` under Verilator with ``--coverage-line`` and ``--coverage-user``, merges the data of all runs and writes ``build/coverage/summary.txt``, with annotated sources in ``build/coverage/annotated``. The summary gives the lines and branches of every design file, every cover property of the RTL and every covergroup bin of the testbenches, all read from the merged data. The target fails when:
+
+* an exclusion no longer starts, or ends, on the line that its fragment names (checked before any test runs),
+* a test fails, or no coverage data was written,
+* a design file with coverage points is below 90% of its lines or of its branches (``COVERAGE_LIMIT``),
+* a cover property or a covergroup bin was never hit and is not listed in ``dv/coverage_unhit.txt``,
+* a listed point was hit, or is not in the data,
+* a cover property of the RTL, or a covergroup, coverpoint, cross or named bin of a testbench, has no point in the data,
+* a line of the exclusion file or of the data cannot be read.
+
+Lines and branches
+~~~~~~~~~~~~~~~~~~
 
 Verilator puts a counter on every statement block and on every arm of a decision. It types some arms as branch points (a plain ``if``/``else``, ``?:``) and others as line points (``case`` items, the arms of an ``if``/``else if`` chain). verilator_coverage prints one figure over all files and point types, and its info file turns every point of a line with several points into a branch, blocks included. The summary is therefore counted from the merged data:
 
@@ -302,124 +356,26 @@ Continuous assignments carry points only for ``?:``, functions in packages (``cs
 
 Verilator 5.052 places the counter of a block after its last statement, so an arm that ends in ``return`` reads 0 however often it runs. A two-function test module shows it: an ``if`` arm that returns reads 0 after six passes, while the same arm written with a result variable reads 6. These arms are excluded, and the exclusion file names a test that fails when each of them returns another value.
 
-.. list-table:: Coverage per design file, before and after
-   :header-rows: 1
-   :widths: 30 17 17 18 18
+Cover points in the data
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-   * - File
-     - Lines before
-     - Branches before
-     - Lines after
-     - Branches after
-   * - ``bhr_ingress_intake``
-     - 140/140
-     - 47/48
-     - 139/139
-     - 47/47
-   * - ``bhr_ingress_sched``
-     - 153/153
-     - 43/43
-     - 150/150
-     - 40/40
-   * - ``bhr_ingress_reader``
-     - 37/37
-     - 17/17
-     - 36/36
-     - 16/16
-   * - ``bhr_ingress_stream``
-     - 164/164
-     - 59/59
-     - 161/161
-     - 56/56
-   * - ``bhr_ingress``
-     - 41/43
-     - 12/13
-     - no points
-     - no points
-   * - ``bhr_bmu_pattern``
-     - 78/78
-     - 20/20
-     - 65/65
-     - 11/11
-   * - ``bhr_bmu``
-     - 45/45
-     - 18/18
-     - 33/33
-     - 8/8
-   * - ``bhr_lane_acs``
-     - 70/74
-     - 24/26
-     - 49/49
-     - 12/12
-   * - ``bhr_lane_llr``
-     - 109/115
-     - 21/24 (87.5%)
-     - 107/107
-     - 16/16
-   * - ``bhr_lane``
-     - 105/105
-     - 44/44
-     - 81/81
-     - 29/29
-   * - ``bhr_merge_fifo``
-     - 23/23
-     - 13/13
-     - 22/22
-     - 12/12
-   * - ``bhr_merge``
-     - 111/111
-     - 38/38
-     - 108/108
-     - 35/35
-   * - ``bhr_coef_conv``
-     - 81/95 (85.3%)
-     - 17/24 (70.8%)
-     - 73/73
-     - 7/7
-   * - ``bhr_coef_init``
-     - 54/55
-     - 12/13
-     - 53/53
-     - 11/11
-   * - ``bhr_coef_access``
-     - 69/81 (85.2%)
-     - 42/57 (73.7%)
-     - 64/64
-     - 39/39
-   * - ``bhr_coef_status``
-     - 17/17
-     - 10/10
-     - 17/17
-     - 10/10
-   * - ``bhr_coef``
-     - 73/84 (86.9%)
-     - 19/22 (86.4%)
-     - 68/68
-     - 13/13
-   * - ``bhr_csr_counter``
-     - 12/12
-     - 6/7 (85.7%)
-     - 10/10
-     - 4/4
-   * - ``bhr_csr``
-     - 116/118
-     - 48/51
-     - 114/114
-     - 47/47
-   * - ``bhr_rst_sync``
-     - 5/5
-     - 2/2
-     - 5/5
-     - 2/2
-   * - Total
-     - 1,503/1,555 (96.7%)
-     - 512/549 (93.3%)
-     - 1,355/1,355 (100%)
-     - 415/415 (100%)
+With ``--coverage-user`` Verilator writes a counter for every cover property and every covergroup bin into the same data as the lines and branches. A cover property is a point of type ``user`` with its label, its file and its line. Its count is the number of cycles in which the property matched, summed over the instances of the module. A covergroup bin is a point of type ``covergroup`` named by its group, its coverpoint or cross and its bin. Ignore and illegal bins are points too, marked with their bin type, and the summary leaves them out of the figures. A class covergroup carries no class name in the data, so the covergroup names of all testbenches must differ. Note that ``get_coverage()`` of Verilator 5.052 returns 0, so a testbench cannot report its own coverage. The summary reads the data instead.
 
-"Before" is the suite without the last four tests of the table above and with only the testbenches excluded. "After" is the present suite and exclusion file. Of the 52 lines and 37 branches missed before, the new tests reach one branch, a beat after the over-length beat (``bhr_ingress_intake``, ``overlength_long``). The rest are excluded. ``error_clear_meeting`` reaches the cover property ``ErrorSetAndClear_C``, which no test hit before.
+The summary also reads the sources. Every ``BHR_COVER`` and ``cover property`` of the design files and every covergroup, labelled coverpoint and cross, and named bin of the testbenches must have at least one point in the data, so that a point which Verilator drops or a testbench that is not built shows as a failure and not as a point that was never hit. An unlabelled coverpoint fails the check.
 
-Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reason written above it, and the summary prints each range with the first source line it hides, so that a range left behind by an RTL change shows. Excluding a line takes out every point on it, so a few covered arms leave the figures with the missed arm beside them.
+Points left unhit
+~~~~~~~~~~~~~~~~~
+
+``dv/coverage_unhit.txt`` holds the points that no test hits, one a line: the point's name as the summary prints it, then the reason. A point can only be listed with a reason that holds, such as a value that the design or the testbench cannot produce. A point that a test could reach but does not is a gap in the stimulus and gets a test instead.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reason written above it. Its comment gives the number and a fragment of the first line of the range, and of the last line when the range has more than one, in the form ``// 150 "`ifndef SYNTHESIS" 173 "`endif"``. A fragment is any part of its line without a double quote. ``make coverage`` checks every fragment against its line before it runs the tests, and names each stale exclusion with the text now on the line and the lines that hold the fragment, for example::
+
+   stale exclusion dv/coverage_exclusions.vlt:15: rtl/bhr_bmu.sv line 115 should hold "`ifndef SYNTHESIS" but reads "prior_positive_d = (prior_llr > 0);" (the fragment is on line 150)
+
+After an RTL edit you move the range to the lines that the fragment now names, and keep the fragment. Excluding a line takes out every point on it, so a few covered arms leave the figures with the missed arm beside them.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -429,10 +385,10 @@ Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reaso
      - Where
      - Reason
    * - Simulation-only checkers
-     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_coef_live``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge``
+     - the ```ifndef SYNTHESIS`` blocks of ``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_coef``, ``bhr_coef_live``, ``bhr_csr_counter``, ``bhr_csr_divider``, ``bhr_csr_quality``, ``bhr_csr_stats``, ``bhr_ingress``, ``bhr_lane``, ``bhr_lane_acs``, ``bhr_merge`` (those of ``bhr_rls``, ``bhr_rls_cand`` and ``bhr_rls_issue`` are counted)
      - reference models and assertion signals, not built into the netlist
    * - Elaboration checks
-     - every ``BHR_ASSERT_INIT``
+     - every ``BHR_ASSERT_INIT`` outside the ``bhr_rls`` units, whose own are counted
      - an initial block that stops the run on a bad parameter
    * - Requests never forwarded
      - the error arm and the ``field_replace`` default of ``bhr_coef_access``
@@ -453,7 +409,12 @@ Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reaso
      - ``field_image``, the mean and upper tap saturation, the ``BACKWARD`` arms of ``bhr_lane_acs``, ``min4`` of ``bhr_lane_llr``
      - never counted by Verilator. They are shown to run by the bank read-back that ends every test, by ``bank_conversion_rails`` and by ``lane_random``
 
-All ten cover properties of the RTL are hit. Every bin of the top-level covergroups is hit, the stall length and phase cross only since ``stall_phases``. Of the unit covergroups, ``slot_cg`` misses seven job sets of ``jobs_cp`` and their 21 bins of ``jobs_spacing_cross``, which the slot table of *Design notes* cannot produce: BA without F (a BA job means window n-2 holds data of the same sector), and FA without BA next to F or B (window n-1 is then a sector's first, so n-2 and n-4 are empty positions). These auto bins should be made ignore bins.
+Figures
+~~~~~~~
+
+A complete ``make coverage`` of this release under these checks has not been run, so no figure is given here and ``dv/coverage_unhit.txt`` lists no point yet. Until a run shows which points are missed and why, the target fails on every point that no test hits. The summary and its checks were run on the merged data of two unit tests (``bmu_corners`` and ``rls_runs``), where they read 31 cover properties and 59 covergroup bins and named each cover property that the data did not hold. ``buffers_ahead`` was run in the team simulator only.
+
+The line and branch figures of earlier runs do not carry over. The exclusions of ``bhr_bmu`` and ``bhr_bmu_pattern`` had not moved with those files, so those runs excluded datapath lines of both and counted their checkers and elaboration checks. The exclusions now sit on the checkers again.
 
 Interpretations
 ---------------
