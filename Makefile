@@ -73,7 +73,7 @@ help:
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
-	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
+	@echo "  coverage    the tests under Verilator: lines, branches and cover points of the design"
 	@echo "  formal      the proofs of formal/*.sby, then their harnesses in the simulator"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
