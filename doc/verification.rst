@@ -412,7 +412,21 @@ After an RTL edit you move the range to the lines that the fragment now names, a
 Figures
 ~~~~~~~
 
-A complete ``make coverage`` of this release under these checks has not been run, so no figure is given here and ``dv/coverage_unhit.txt`` lists no point yet. Until a run shows which points are missed and why, the target fails on every point that no test hits. The summary and its checks were run on the merged data of two unit tests (``bmu_corners`` and ``rls_runs``), where they read 31 cover properties and 59 covergroup bins and named each cover property that the data did not hold. ``buffers_ahead`` was run in the team simulator only.
+A complete ``make coverage`` of this release under these checks has not been run, so ``dv/coverage_unhit.txt`` lists no point yet, and until a run shows which points are missed and why, the target fails on every point that no test hits. The summary and its checks were run on the merged data of twelve unit tests under Verilator (``bmu_corners``, the five lane tests, the three adaptation unit tests and the three arithmetic unit tests), with these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cover properties of ``bhr_lane``, ``bhr_rls_cand``, ``bhr_rls_issue``, ``bhr_rls_math``, ``bhr_rls_gain`` and ``bhr_rls_pupdate``
+     - 35 of 35 hit
+   * - Bins of ``bmu_cg``, ``llr_cg``, ``slot_cg``, ``rls_issue_cg`` and ``rls_math_cg``
+     - 191 of 191 hit, and the ignore bin of ``slot_cg.jobs_cp`` never hit
+   * - Cover properties of the units that these testbenches do not build
+     - 14, each named as not in the data
+
+The top-level tests, ``bmu_random``, ``bmu_parity`` and the register block tests were not part of that data, so the covergroups of ``bhr_coverage`` have not been read from a Verilator run yet. ``buffers_ahead`` was run in the team simulator only.
 
 The line and branch figures of earlier runs do not carry over. The exclusions of ``bhr_bmu`` and ``bhr_bmu_pattern`` had not moved with those files, so those runs excluded datapath lines of both and counted their checkers and elaboration checks. The exclusions now sit on the checkers again.
 
