@@ -412,7 +412,7 @@ After an RTL edit you move the range to the lines that the fragment now names, a
 Figures
 ~~~~~~~
 
-A complete ``make coverage`` of this release under these checks has not been run, so ``dv/coverage_unhit.txt`` lists no point yet, and until a run shows which points are missed and why, the target fails on every point that no test hits. The summary and its checks were run on the merged data of twelve unit tests under Verilator (``bmu_corners``, the five lane tests, the three adaptation unit tests and the three arithmetic unit tests), with these results:
+A complete ``make coverage`` of this release under these checks has not been run, so ``dv/coverage_unhit.txt`` lists no point yet, and until a run shows which points are missed and why, the target fails on every point that no test hits. The summary and its checks were run on the merged data of the fourteen unit tests of the branch metric unit, the lane, the adaptation unit and its arithmetic under Verilator, with these results:
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +426,7 @@ A complete ``make coverage`` of this release under these checks has not been run
    * - Cover properties of the units that these testbenches do not build
      - 14, each named as not in the data
 
-The top-level tests, ``bmu_random``, ``bmu_parity`` and the register block tests were not part of that data, so the covergroups of ``bhr_coverage`` have not been read from a Verilator run yet. ``buffers_ahead`` was run in the team simulator only.
+The top-level tests and the register block tests were not part of that data, so the covergroups of ``bhr_coverage`` have not been read from a Verilator run yet. ``buffers_ahead`` was run in the team simulator only.
 
 The line and branch figures of earlier runs do not carry over. The exclusions of ``bhr_bmu`` and ``bhr_bmu_pattern`` had not moved with those files, so those runs excluded datapath lines of both and counted their checkers and elaboration checks. The exclusions now sit on the checkers again.
 
