@@ -76,6 +76,7 @@ help:
 	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
 	@echo "  formal      the proofs of formal/*.sby, then their harnesses in the simulator"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
+	@echo "  probe       mutation probe of the control units (PROBE_ARGS, not in CI)"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
 	@echo "  adaptation  adaptation figures of the RTL (ADAPTATION_ARGS)"
@@ -201,6 +202,13 @@ coverage:
 mutants:
 	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) --sim $(SIM)
+
+# Mutation probe of the control units, outside CI
+PROBE_JOBS ?= 3
+PROBE_ARGS ?=
+.PHONY: probe
+probe:
+	$(PYTHON) dv/mutants/probe.py --jobs $(PROBE_JOBS) --sim $(SIM) $(PROBE_ARGS)
 
 # Numerical model
 study:
