@@ -46,3 +46,7 @@ TESTS += \
   erasure_burst_bank:tb_top:+TEST=erasure_burst_bank,+SEED=53 \
   stats_random:tb_top:+TEST=stats_random,+SEED=54,+SECTORS=6 \
   status_queue_full:tb_top:+TEST=status_queue_full,+SEED=55
+
+# Tests added by the mutation probe
+TESTS += \
+  reset_pass_reads:tb_top:+TEST=reset_pass_reads,+SEED=61

@@ -1,0 +1,100 @@
+// Tests added by the mutation probe
+
+// Entry states and STATUS read back to back through the pass that follows each reset
+class bhr_test_reset_pass_reads extends bhr_adapt_test;
+  // APB reads posted at each reset, about three cycles apiece, which spans the 66-cycle pass
+  localparam int Reads = 26;
+
+  virtual function void configure();
+    max_cycles = 200000;
+  endfunction
+
+  // Reset for a few cycles, then queue the reads so that the first completes in the first cycle
+  task reset_and_read(int round);
+    bhr_apb_item reads[$];
+    int hold = env.prng.range(1, 8);
+    int states = 0;
+    int busy = 0;
+    env.source.queue = {};
+    @(negedge vif.clk_i);
+    vif.rst_ni = 1'b0;
+    env.reset_generation++;
+    env.reset_released = 0;
+    env.wait_cycles(hold);
+    vif.rst_ni = 1'b1;
+    #1;
+    for (int index = 0; index < Reads; index++) begin
+      int pattern = (5 * index + 11 * round) % NPAT;
+      int addr = index % 3 == 2 ? REG_STATUS : ENTRY_STATE_BASE + 4 * pattern;
+      reads.push_back(env.apb.post(0, 16'(addr), '0));
+    end
+    env.wait_released();
+
+    // Check each read against the reset rules as it completes
+    foreach (reads[index]) begin
+      while (!reads[index].done) @(negedge vif.clk_i);
+      if (reads[index].addr == 16'(REG_STATUS)) begin
+        if (reads[index].rdata[0]) begin
+          busy++;
+          check(!reads[index].rdata[4], $sformatf(
+                "STATUS in cycle %0d shows INIT_DONE during the pass after reset",
+                reads[index].complete_cycle
+                ));
+        end
+      end else begin
+        states++;
+        check(reads[index].rdata == 32'h4, $sformatf(
+              "ENTRY_STATE at %04h reads %08h in cycle %0d of the pass after reset",
+              reads[index].addr,
+              reads[index].rdata,
+              reads[index].complete_cycle
+              ));
+      end
+    end
+    check(reads[0].complete_cycle == env.monitor.release_cycle, $sformatf(
+          "first read after reset completed in cycle %0d, first allowed %0d",
+          reads[0].complete_cycle,
+          env.monitor.release_cycle
+          ));
+    require(busy > 0, "STATUS read with INIT_BUSY set");
+    $display("[%0d] reset %0d: %0d entry states and %0d busy STATUS reads in the pass", env.cycle,
+             round, states, busy);
+  endtask
+
+  virtual task body();
+    attach_log();
+    wait_init_done();
+
+    // Reset from idle, with every entry clean
+    reset_and_read(0);
+    wait_init_done();
+
+    // Leave entries selected, dirty and owned by sectors, then reset in mid-sector
+    for (int round = 1; round < 3; round++) begin
+      bhr_sector running = kind_sector(1500, DataRandom, round, 1);
+      bhr_bank_image states = new();
+      enable_adaptation(1, 1);
+      send(kind_sector(400, DataRandom, 3, 1));
+      wait_quiet();
+      env.status.push(3, 1, 0);
+      wait_quiet();
+      send(running);
+      wait_transfers(running, 600);
+      read_states(states);
+      require(states.dirty_count() > 0, "dirty entries before the reset");
+      reset_and_read(round);
+      wait_init_done();
+      wait_quiet();
+    end
+  endtask
+endclass
+
+function automatic bhr_test create_probe_test(string name);
+  case (name)
+    "reset_pass_reads": begin
+      bhr_test_reset_pass_reads test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
