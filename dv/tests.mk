@@ -49,4 +49,5 @@ TESTS += \
 
 # Tests added by the mutation probe
 TESTS += \
-  reset_pass_reads:tb_top:+TEST=reset_pass_reads,+SEED=61
+  reset_pass_reads:tb_top:+TEST=reset_pass_reads,+SEED=61 \
+  init_partial_discard:tb_top:+TEST=init_partial_discard,+SEED=62

@@ -89,10 +89,54 @@ class bhr_test_reset_pass_reads extends bhr_adapt_test;
   endtask
 endclass
 
+// CMD.INIT over a bank of which only some entries are dirty and owned by a sector
+class bhr_test_init_partial_discard extends bhr_adapt_test;
+  virtual function void configure();
+    max_cycles = 200000;
+  endfunction
+
+  virtual task body();
+    attach_log();
+    wait_init_done();
+    enable_adaptation(1, 0);
+    for (int round = 0; round < 3; round++) begin
+      bhr_bank_image states = new();
+      bhr_adapt_counts prior;
+      bhr_adapt_counts now;
+      int dirty;
+
+      // Confine the sector to some of the patterns, or keep it short
+      case (round)
+        0: send(kind_sector(600, DataNoDoubleOne, 5, 1));
+        1: send(kind_sector(20, DataRandom, 6, 1));
+        default: send(kind_sector(600, DataNoDoubleZero, 7, 1));
+      endcase
+      wait_quiet();
+      read_counts(prior);
+      read_states(states);
+      dirty = states.dirty_count();
+      require(dirty > 0 && dirty < NPAT, "some but not all entries dirty before the pass");
+
+      // Discard them with a pass, with nothing in flight
+      $display("[%0d] CMD.INIT with %0d entries dirty", env.cycle, dirty);
+      reg_write(REG_CMD, 32'h1);
+      wait_init_done();
+      wait_quiet();
+      read_counts(now);
+      check(now.minus(prior).discard == dirty, $sformatf(
+            "DISCARD_COUNT moved by %0d for %0d dirty entries", now.minus(prior).discard, dirty));
+    end
+  endtask
+endclass
+
 function automatic bhr_test create_probe_test(string name);
   case (name)
     "reset_pass_reads": begin
       bhr_test_reset_pass_reads test = new();
+      return test;
+    end
+    "init_partial_discard": begin
+      bhr_test_init_partial_discard test = new();
       return test;
     end
     default: return null;
