@@ -45,10 +45,10 @@ UNITS = [
 FIRST = {
     "bhr_rls_issue": ["hazard_single_pattern", "adapt_training_basic"],
     "bhr_rls_cand": ["hazard_single_pattern", "margin_63", "adapt_training_basic"],
-    "bhr_coef": ["bank_commands", "status_queue", "adapt_training_basic",
-                 "bank_field_after_discard", "bank_readback_after_reset"],
+    "bhr_coef": ["bank_commands", "status_queue", "adapt_training_basic", "reset_pass_reads",
+                 "init_partial_discard", "bank_field_after_discard", "bank_readback_after_reset"],
     "bhr_merge": ["smoke", "stall_out_of_order", "stall_phases"],
-    "bhr_ingress_sched": ["smoke", "sector_lengths", "stall_out_of_order"],
+    "bhr_ingress_sched": ["smoke", "sector_lengths", "stall_out_of_order", "throughput"],
     "bhr_csr_stats": ["stats_random", "hazard_single_pattern", "error_clear_meeting"],
 }
 
@@ -330,6 +330,7 @@ def main():
                         help="wall-clock limit of a test as a multiple of its baseline time")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
     parser.add_argument("--eqy", default="", help="write eqy files for these mutant ids")
+    parser.add_argument("--summary", action="store_true", help="print the outcomes and stop")
     args = parser.parse_args()
 
     rows = make_rows(read_table(TABLE))
@@ -341,6 +342,9 @@ def main():
     print(f"{len(rows)} mutants in {TABLE}: "
           + ", ".join(f"{unit} {count}" for unit, count in counts.items()))
     if args.table_only:
+        return 0
+    if args.summary:
+        summarize(rows)
         return 0
     if args.eqy:
         for key in args.eqy.replace(",", " ").split():
@@ -387,15 +391,8 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(work, selected))
 
-    # Summary by unit
     print(f"Probe run: {len(selected)} mutants in {time.monotonic() - start:.0f} s")
-    for unit, _, _ in UNITS:
-        mine = [row for row in rows if row["unit"] == unit]
-        tally = {}
-        for row in mine:
-            tally[row["outcome"]] = tally.get(row["outcome"], 0) + 1
-        print(f"  {unit}: {len(mine)} mutants, "
-              + ", ".join(f"{count} {name}" for name, count in sorted(tally.items())))
+    summarize(rows)
     open_rows = [row["id"] for row in rows if row["unit"] in units
                  and row["outcome"] not in ("killed", "not run")
                  and not row["outcome"].startswith("equivalent")]
@@ -403,6 +400,18 @@ def main():
         print(f"Neither killed nor shown equivalent: {' '.join(open_rows)}")
         return 1
     return 0 if all(outcome == "killed" for outcome in outcomes) else 1
+
+
+def summarize(rows):
+    """Print the outcomes of each unit."""
+    for unit, _, _ in UNITS:
+        mine = [row for row in rows if row["unit"] == unit]
+        tally = {}
+        for row in mine:
+            outcome = row["outcome"].split(":", 1)[0]
+            tally[outcome] = tally.get(outcome, 0) + 1
+        print(f"  {unit}: {len(mine)} mutants, "
+              + ", ".join(f"{count} {name}" for name, count in sorted(tally.items())))
 
 
 # Equivalence files
@@ -433,6 +442,9 @@ def write_eqy(row):
         "[gate]",
         read.format(inc=include, pkgs=packages, file=folder / "gate" / source.name, top=module),
         f"prep -top {module}",
+        "",
+        "[collect *]",
+        "group *",
         "",
         "[strategy sat]",
         "use sat",
