@@ -473,6 +473,302 @@ Not yet covered
 
 A full status queue can be forced from the ports only by statuses that wait for a sector of their tag, so it is counted when it happens and required only by the tests that build that case.
 
+Mutation probe
+--------------
+
+The mutation probe measures how well the tests catch faults in the control logic of the units where control bugs hide. It is separate from the mutant table of ``make mutants``, which it leaves unchanged, and it does not run in CI. Every row of its table, ``dv/mutants/probe.tsv``, is a deliberate test bug. ``dv/mutants/probe.py`` applies each one to a copy of ``rtl/`` in ``build/probe/ID`` with the copy-and-apply code of ``dv/mutants/run.py``, so the design itself is never changed.
+
+Mutants
+~~~~~~~
+
+The probe takes every line of the files below that the draw of ``dv/mutants/draw.py`` accepts, which leaves out declarations, comments, assertions and simulation-only code, and changes it once with the first operator of the draw's fixed list that fits the line. Lines that only carry payload (samples, bank values, LLRs and the means and variance that initialization computes) are left to the datapath mutants of the CI table. The script names them in ``PAYLOAD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 28 12
+
+   * - Unit
+     - Files
+     - Own tests
+     - Mutants
+   * - ``bhr_rls_issue``
+     - ``bhr_rls_issue``
+     - ``rls_random``, ``rls_runs``, ``rls_reset``, ``formal_rls_issue``, ``formal_coef``
+     - 62
+   * - ``bhr_rls_cand``
+     - ``bhr_rls_cand``
+     - ``rls_random``, ``rls_runs``, ``rls_reset``
+     - 57
+   * - ``bhr_coef``
+     - ``bhr_coef``, ``bhr_coef_status``, ``bhr_coef_live``, ``bhr_coef_access``, ``bhr_coef_init``
+     - ``formal_coef``
+     - 219
+   * - ``bhr_merge``
+     - ``bhr_merge``
+     - ``formal_merge``
+     - 95
+   * - ``bhr_ingress_sched``
+     - ``bhr_ingress_sched``
+     - none
+     - 127
+   * - ``bhr_csr_stats``
+     - ``bhr_csr_stats``
+     - ``csr_counters``, ``csr_apb``, ``csr_quality``, ``csr_map``
+     - 22
+
+Running the probe
+~~~~~~~~~~~~~~~~~
+
+``make probe`` runs every row that has not been run yet, unit by unit in the order of the table, with ``PROBE_JOBS`` (3) mutants at a time. ``PROBE_ARGS`` passes options to the script: ``--units`` and ``--ids`` select rows, ``--limit N`` tries only the first N top-level tests of each mutant, ``--go-on`` takes up the rows that a limited run left alive, ``--rerun`` runs rows again, and ``--eqy IDS`` writes equivalence jobs. Run it on the cores you may use, for example ``taskset -c 2-7 make probe PROBE_ARGS="--units bhr_merge --limit 3"``. The script writes each outcome into the table as soon as it is known, so an interrupted run can go on where it stopped.
+
+Every test that the probe may use must first pass on the unchanged design. Their run times are kept in ``build/probe/baseline-SIM.tsv`` together with a digest of ``rtl/``, and reused while ``rtl/`` is unchanged. Each mutant then runs its tests one at a time and stops at the first kill, in this order:
+
+#. the unit's own tests of ``dv/unit.mk`` and ``make formal-sim``, the fastest first;
+#. the top-level tests that the script names first for the unit;
+#. the other tests of ``dv/tests.mk``, by baseline time divided by one plus the mutants of the unit that the test has killed so far.
+
+A mutant is killed when a test fails after its simulation has run, which means a ``TEST FAILED`` line (the cycle watchdog prints one too), a failed assertion or an ``$error``. A build error, a failure before the simulation started and a wall-clock time-out are no kill. A test is stopped after five times its baseline time, and at least 180 s, and the next test then runs. A row reads ``alive`` when a limited run tried all its tests without a kill, and ``survived`` only when every test was tried.
+
+The probe runs in the team simulator. A top-level test there costs an elaboration of a few seconds and its run, for example 18 s for ``smoke`` and 2,450 s for all top-level tests together on a machine loaded by other runs (``make test``, two jobs). A Verilator build of ``tb_top`` on the same machine had not finished after 47 minutes, against about six minutes on an idle machine, so one build a mutant would cost more than the tests it saves.
+
+Equivalence
+~~~~~~~~~~~
+
+``python3 dv/mutants/probe.py --eqy ID`` writes an equivalence job for eqy in ``build/probe/eqy/ID``. It compares the unit's module before and after the change as one partition with eqy's ``sat`` strategy, and you run it with ``eqy -f ID.eqy`` in that folder. The job can prove a mutant equivalent only where the module's outputs do not change. A mutant that is equivalent because of what the rest of the block feeds the module, such as a reset value that is overwritten before use, an output that nothing reads or a queue slot that is never read, cannot be proved this way and is argued in the table of survivors. As a check of the job, it fails on p065, the killed mutant next to p064.
+
+Results
+~~~~~~~
+
+The figures below come from one pass over the table with ``--limit 3`` and three mutants at a time, in the team simulator, on the RTL of this release. Each mutant ran its own tests and then at most the three top-level tests of its unit's first list, so a mutant that these tests leave alive has not met the rest of the suite. The pass over ``bhr_rls_issue`` to ``bhr_merge`` took about 80 minutes and the part of ``bhr_ingress_sched`` about 25 minutes, on a machine shared with other heavy runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 10 10 10 10 10 18
+
+   * - Unit
+     - Mutants
+     - Killed
+     - Killed by a new test
+     - Build error
+     - Equivalent, proved
+     - Equivalent by reasoning
+     - Not decided
+   * - ``bhr_rls_issue``
+     - 62
+     - 61
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``bhr_rls_cand``
+     - 57
+     - 52
+     - 0
+     - 0
+     - 2
+     - 3
+     - 0
+   * - ``bhr_coef``
+     - 219
+     - 184
+     - 4
+     - 23
+     - 0
+     - 7
+     - 1
+   * - ``bhr_merge``
+     - 95
+     - 87
+     - 0
+     - 7
+     - 0
+     - 1
+     - 0
+   * - ``bhr_ingress_sched``
+     - 127
+     - 93
+     - 0
+     - 2
+     - 0
+     - 0
+     - 32 (9 not run)
+   * - ``bhr_csr_stats``
+     - 22
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 22 (22 not run)
+   * - Total
+     - 582
+     - 477
+     - 4
+     - 33
+     - 2
+     - 11
+     - 55
+
+A row killed by a new test counts once, under that column.
+
+Most kills come from the unit's own tests. ``rls_random`` killed 112 of the 113 killed mutants of ``bhr_rls_issue`` and ``bhr_rls_cand``, ``formal_coef`` 117 of the bank's and ``bank_commands`` most of the rest, and ``formal_merge`` nearly every mutant of the merge. Many of these kills are assertions of the RTL itself, which the tests run with.
+
+Inverting an enumerated state or an unpacked array does not build, so the state assignments of ``bhr_coef_access`` and ``bhr_coef_init``, and the pointer arrays of the merge, are not probed. The draw's operator list has no other operator for these lines.
+
+Survivors
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 28 42
+
+   * - Row
+     - Line
+     - Change
+     - Fate
+   * - p121
+     - ``bhr_coef.sv`` 154
+     - ``count + ...`` made ``count - ...`` in the count of discarded entries
+     - Killed by ``init_partial_discard``. Every test so far discarded 0 or all 32 entries, and -32 equals 32 in the 6-bit count
+   * - p177, p178, p179
+     - ``bhr_coef.sv`` 359 to 361
+     - Reset value of ``select_q``, ``dirty_q`` and ``owner_q`` inverted
+     - Killed by ``reset_pass_reads``. The pass after reset overwrites all three, and no test read ``ENTRY_STATE`` during that pass
+   * - p064, p066
+     - ``bhr_rls_cand.sv`` 72, 74
+     - ``<`` made ``<=`` and ``>`` made ``>=`` in the clamp of ``FORGET_K``
+     - Equivalent, proved with eqy. At the limit both arms give the limit
+   * - p073, p100, p101
+     - ``bhr_rls_cand.sv`` 97, 161, 162
+     - Reset value of ``sector_cfg_q``, ``run_q`` and ``context_q`` inverted
+     - Equivalent by reasoning. The first transfer of a sector loads the controls and starts the run and context from constants, and the first transfer after a reset is always a first transfer
+   * - p184
+     - ``bhr_coef.sv`` 374
+     - ``&&`` made ``||`` in ``ev_d.status_applied``
+     - Equivalent by reasoning. No counter reads ``status_applied``
+   * - p192, p193
+     - ``bhr_coef.sv`` 391, 392
+     - Reset value of ``done_q`` set, and its load inverted
+     - Equivalent by reasoning. ``INIT_DONE`` is ``done_q`` while no pass runs, a pass runs from reset until its last cycle, and ``done_q`` is set by then in all three versions
+   * - p209
+     - ``bhr_coef_status.sv`` 53
+     - ``<`` made ``<=`` in the shift of the status queue
+     - Equivalent by reasoning (eqy cannot prove it at module level). The last entry then takes a value from outside the queue on a pop, but it is above the level after a pop and a push writes it before it is read
+   * - p240
+     - ``bhr_coef_access.sv`` 84
+     - Default of ``field_image`` made all ones
+     - Equivalent by reasoning. ``bhr_csr`` answers fields 9 to 15 itself, so the default is never taken
+   * - p301, p302
+     - ``bhr_coef_init.sv`` 72, 73
+     - Default of ``index_d`` and ``drain_d`` inverted
+     - Equivalent by reasoning (eqy timed out on p301 and cannot prove p302 at module level). Outside the pass only the idle state keeps the default, its index is never used, and a start sets ``drain_q`` before the state that reads it
+   * - p423
+     - ``bhr_merge.sv`` 313
+     - Reset value of ``main_q`` set
+     - Equivalent by reasoning. ``main_q`` is read only with ``main_valid_q``, and every load that sets ``main_valid_q`` loads ``main_q``
+   * - p458, p483 to p499, p508 to p512
+     - ``bhr_ingress_sched.sv`` 111 to 212
+     - ``>=`` made ``>`` in the store and snapshot ages, the snapshot frontier moved, reset values of the ages, frontiers, slot and job registers changed, the F job length inverted
+     - Not decided. Alive after ``smoke``, ``sector_lengths`` and ``stall_out_of_order``, and the rest of the suite was not run on them
+   * - p539 to p542, p545, p547
+     - ``bhr_ingress_sched.sv`` 287 to 302
+     - Snapshot retirement: the reach subtracted, ``&&`` made ``||``, the retire condition inverted, a pending retirement never set, the reset of its registers inverted
+     - Not decided, as above. These change when a parity's snapshot may be taken again, so they are the first to follow up with a test that starts a sector while the previous sector's slots still read their snapshot
+   * - p468
+     - ``bhr_ingress_sched.sv`` 125
+     - ``>=`` made ``>`` in the start age
+     - Killed by ``throughput``, which the first pass did not reach
+   * - p256, p290, p291
+     - ``bhr_coef_access.sv`` 118, 194, 195
+     - Write and read arms of a bank access swapped, the merged entry inverted
+     - Killed by ``bank_commands`` on a second run. In the first pass the simulator met an internal fault, started the run again and passed the time limit, after ``bank_commands`` had already printed mismatches
+   * - p282
+     - ``bhr_coef_access.sv`` 177
+     - Reset value of ``err_q`` set
+     - Not decided. Alive after ``formal_coef``, ``bank_commands`` and ``status_queue``, and ``adapt_training_basic`` passed the time limit after the same internal fault
+
+
+The two tests that the probe added are in ``dv/tb/bhr_tb_probe_tests.svh`` and run with the other top-level tests. ``reset_pass_reads`` resets the block from idle and twice in mid-sector, with entries dirty, selected and owned by a sector, and reads ``ENTRY_STATE`` and ``STATUS`` back to back from the first cycle after each reset through the pass. Every entry state must read clean, select 0 and owned by firmware, and ``STATUS`` must not show ``INIT_DONE`` while ``INIT_BUSY`` is set. ``init_partial_discard`` issues ``CMD.INIT`` after sectors that leave 13 or 14 of the 32 entries dirty, with nothing in flight, and ``DISCARD_COUNT`` must move by exactly the number of dirty entries read before the command. The scoreboard compares every read of both tests with the model as usual.
+
+Not run
+~~~~~~~
+
+The pass stopped at the deadline of this release. These rows have not been run and read ``not run`` in the table:
+
+* ``bhr_ingress_sched``: p549, p552 and p554 to p560, the lines from 304 to 332 (the reset of the retire positions, the hold-off output, and the lane position and spacing registers);
+* ``bhr_csr_stats``: all 22 rows, p561 to p582.
+
+No row left alive by the first pass has met the whole suite, and no alive row has been run under Verilator. A row shown equivalent by reasoning has been argued from the RTL alone and has no proof.
+
+Earlier probe of the BMU and lane
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit tests of the BMU and the lane were measured against mutants of the five files below the two units (``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_lane``, ``bhr_lane_acs`` and ``bhr_lane_llr``). The mutant draw finds 280 lines in them that it can change, and each of them was changed once with the draw's first operator, in a scratch table apart from the committed one. Four of these mutants do not build (an inversion of an assignment pattern or of an unpacked array) and are left out. All figures were taken in the team simulator, on an earlier version of these units, and the probe has not been repeated on the pipelined BMU and lane. Those before of the fresh draw and of the other lines come from ``bmu_random`` and ``lane_random``. Those after are the same with these two tests alone and with every unit test of the mutant's unit.
+
+.. list-table:: Mutants left alive
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Draw
+     - Mutants
+     - Alive before
+     - Alive after
+   * - Earlier draw of 150 lines
+     - 150
+     - 23
+     - 23
+   * - Fresh draw of 60 lines (seed 4711)
+     - 59
+     - 10
+     - 9
+   * - The other 220 lines
+     - 217
+     - 30
+     - 29
+   * - All 280 lines
+     - 276
+     - 40
+     - 38
+
+Two survivors were test gaps, and both are now killed:
+
+* ``lead_active_q`` of ``bhr_lane`` reset high. The lane then runs a slot timetable from reset and puts out a non-empty descriptor 28 cycles later, with no slot started. The tests always started the first slot within 16 cycles of reset, and a slot start restarts the lead-in before that descriptor is due. The idle start of the lane testbench kills it in ``lane_random``, ``lane_random_odd`` and ``lane_reset``.
+* The costs of patterns that are not built read all ones instead of 0. No test built the BMU with fewer than 32 patterns. The 16-pattern instance of the BMU testbench kills it in all three BMU tests.
+
+The other 38 survivors are equivalent. No input sequence that the port descriptions allow can show them, for the reasons in the table. The five compares of ``min4`` were also checked over every ordering of four inputs with ties. The sixth (``a_c``) does change the result and its mutant is killed.
+
+.. list-table:: Equivalent mutants
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Count
+     - Mutated code
+     - Reason
+   * - 13
+     - ``>`` made ``>=`` or ``<`` made ``<=`` in ``prior_positive_d``, ``prior_negative_d`` and the ``APRI_CAP`` compare of ``bhr_bmu``, the cost cap of ``bhr_bmu_pattern``, the limits of abs(APP), LLR and magnitude in ``bhr_lane_llr``, and five compares of ``min4``
+     - The compare changes only when both sides are equal, and then both branches give the same value. A zero lambda has a zero term, a product at ``APRI_CAP`` or a cost at C is its own cap, a value at a limit is the limit, and ``min4`` returns one of two equal inputs
+   * - 4
+     - Both compares and both limit values of ext in ``bhr_lane_llr``
+     - The limit is never reached. For one bit, abs(min1 - min0) is at most one branch cost, C + A, plus the spread of beta, 4 (C + A). So abs(APP) is at most 20,475 and abs(ext) at most 22,523, below 32,767
+   * - 13
+     - Reset values of ``slot_q``, ``lead_count_q``, ``parity_q``, ``step_active_q``, ``step_first_q``, ``start_q``, ``step_q``, ``f_from_acq_q``, ``b_from_acq_q``, ``write_dir_q``, ``read_dir_q`` and ``last_dir_q`` in ``bhr_lane``, and ``step_active_q`` kept high after step 63
+     - While ``lead_active_q`` and ``run_q`` are low, every engine holds its metrics and no alpha write, alpha read or LLR takes place, and the slot start, the first record and the step load rewrite each register before a job uses it. ``last_dir_q`` only renames the alpha entries, because F writes and the next B reads with the same value
+   * - 2
+     - Every stage inverted in the ``bit_info_q`` delay of ``bhr_lane`` (8 stages) and the ``apri_q`` delay of ``bhr_lane_llr`` (4 stages)
+     - An even number of inversions leaves the output unchanged
+   * - 4
+     - ``init`` of FA and BA in ``bhr_lane``, ``chain_next`` of an engine that is not chained in ``bhr_lane_acs``, the default of ``llr_d`` in ``bhr_lane_llr``
+     - FA and BA have ``chain_i`` tied low and no chained ACS, so they never read ``init_i`` or select ``chain_next``. Every field of ``llr_d`` is assigned after its default
+   * - 1
+     - ``enter_o`` all ones at a start without a chain in ``bhr_lane_acs``
+     - The LLR former reads alpha and beta relative to state 0, so any vector of equal metrics acts as all zero
+   * - 1
+     - ``win_q`` of ``bhr_lane`` loaded in every cycle but the one of ``win_load``
+     - ``slot_q`` holds from the cycle after a slot start until the next start, at least 64 cycles later, so ``win_q`` already holds ``b_win`` of the slot when ``win_valid_o`` rises, and ``win_o`` is read only with ``win_valid_o``
+
+You can repeat the probe with a scratch map that names one unit test for each of the five files. Draw into a table of your own with ``python3 dv/mutants/draw.py --table build/mutprobe/table.tsv --map MAP --count 60 --seed SEED`` followed by the five file stems, and run it with ``python3 dv/mutants/run.py --table TABLE --units '...' --sim SIM``. Run the second command from a copy of the repository, because it always works in ``build/mutants`` below the folder it is started from.
+
 Accuracy measurement
 --------------------
 

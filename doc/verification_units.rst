@@ -156,70 +156,7 @@ Expected values are computed per sector when the run is planned. The testbench r
 Mutation probe
 --------------
 
-The unit tests were measured against mutants of the five files below the two units (``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_lane``, ``bhr_lane_acs`` and ``bhr_lane_llr``). The mutant draw finds 280 lines in them that it can change, and each of them was changed once with the draw's first operator, in a scratch table apart from the committed one. Four of these mutants do not build (an inversion of an assignment pattern or of an unpacked array) and are left out. All figures were taken in the team simulator. Those before of the fresh draw and of the other lines come from ``bmu_random`` and ``lane_random``. Those after are the same with these two tests alone and with every unit test of the mutant's unit.
-
-.. list-table:: Mutants left alive
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Draw
-     - Mutants
-     - Alive before
-     - Alive after
-   * - Earlier draw of 150 lines
-     - 150
-     - 23
-     - 23
-   * - Fresh draw of 60 lines (seed 4711)
-     - 59
-     - 10
-     - 9
-   * - The other 220 lines
-     - 217
-     - 30
-     - 29
-   * - All 280 lines
-     - 276
-     - 40
-     - 38
-
-Two survivors were test gaps, and both are now killed:
-
-* ``lead_active_q`` of ``bhr_lane`` reset high. The lane then runs a slot timetable from reset and puts out a non-empty descriptor 28 cycles later, with no slot started. The tests always started the first slot within 16 cycles of reset, and a slot start restarts the lead-in before that descriptor is due. The idle start of the lane testbench kills it in ``lane_random``, ``lane_random_odd`` and ``lane_reset``.
-* The costs of patterns that are not built read all ones instead of 0. No test built the BMU with fewer than 32 patterns. The 16-pattern instance of the BMU testbench kills it in all three BMU tests.
-
-The other 38 survivors are equivalent. No input sequence that the port descriptions allow can show them, for the reasons in the table. The five compares of ``min4`` were also checked over every ordering of four inputs with ties. The sixth (``a_c``) does change the result and its mutant is killed.
-
-.. list-table:: Equivalent mutants
-   :header-rows: 1
-   :widths: 8 42 50
-
-   * - Count
-     - Mutated code
-     - Reason
-   * - 13
-     - ``>`` made ``>=`` or ``<`` made ``<=`` in ``prior_positive_d``, ``prior_negative_d`` and the ``APRI_CAP`` compare of ``bhr_bmu``, the cost cap of ``bhr_bmu_pattern``, the limits of abs(APP), LLR and magnitude in ``bhr_lane_llr``, and five compares of ``min4``
-     - The compare changes only when both sides are equal, and then both branches give the same value. A zero lambda has a zero term, a product at ``APRI_CAP`` or a cost at C is its own cap, a value at a limit is the limit, and ``min4`` returns one of two equal inputs
-   * - 4
-     - Both compares and both limit values of ext in ``bhr_lane_llr``
-     - The limit is never reached. For one bit, abs(min1 - min0) is at most one branch cost, C + A, plus the spread of beta, 4 (C + A). So abs(APP) is at most 20,475 and abs(ext) at most 22,523, below 32,767
-   * - 13
-     - Reset values of ``slot_q``, ``lead_count_q``, ``parity_q``, ``step_active_q``, ``step_first_q``, ``start_q``, ``step_q``, ``f_from_acq_q``, ``b_from_acq_q``, ``write_dir_q``, ``read_dir_q`` and ``last_dir_q`` in ``bhr_lane``, and ``step_active_q`` kept high after step 63
-     - While ``lead_active_q`` and ``run_q`` are low, every engine holds its metrics and no alpha write, alpha read or LLR takes place, and the slot start, the first record and the step load rewrite each register before a job uses it. ``last_dir_q`` only renames the alpha entries, because F writes and the next B reads with the same value
-   * - 2
-     - Every stage inverted in the ``bit_info_q`` delay of ``bhr_lane`` (8 stages) and the ``apri_q`` delay of ``bhr_lane_llr`` (4 stages)
-     - An even number of inversions leaves the output unchanged
-   * - 4
-     - ``init`` of FA and BA in ``bhr_lane``, ``chain_next`` of an engine that is not chained in ``bhr_lane_acs``, the default of ``llr_d`` in ``bhr_lane_llr``
-     - FA and BA have ``chain_i`` tied low and no chained ACS, so they never read ``init_i`` or select ``chain_next``. Every field of ``llr_d`` is assigned after its default
-   * - 1
-     - ``enter_o`` all ones at a start without a chain in ``bhr_lane_acs``
-     - The LLR former reads alpha and beta relative to state 0, so any vector of equal metrics acts as all zero
-   * - 1
-     - ``win_q`` of ``bhr_lane`` loaded in every cycle but the one of ``win_load``
-     - ``slot_q`` holds from the cycle after a slot start until the next start, at least 64 cycles later, so ``win_q`` already holds ``b_win`` of the slot when ``win_valid_o`` rises, and ``win_o`` is read only with ``win_valid_o``
-
-You can repeat the probe with a scratch map that names one unit test for each of the five files. Draw into a table of your own with ``python3 dv/mutants/draw.py --table build/mutprobe/table.tsv --map MAP --count 60 --seed SEED`` followed by the five file stems, and run it with ``python3 dv/mutants/run.py --table TABLE --units '...' --sim SIM``. Run the second command from a copy of the repository, because it always works in ``build/mutants`` below the folder it is started from.
+The mutation probes of the BMU, the lane and the control units are described in *Verification*, section *Mutation probe*.
 
 Limits
 ------

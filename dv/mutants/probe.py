@@ -97,7 +97,7 @@ def unit_of_file(stem):
 
 def make_rows(old_rows):
     """List one mutant for every logic line of the probed files, keeping known outcomes."""
-    known = {(row["file"], row["old"], row["new"]): row for row in old_rows}
+    known = {(row["file"], row["line"], row["old"], row["new"]): row for row in old_rows}
     rows = []
     for unit, files, _ in UNITS:
         for stem in files:
@@ -109,7 +109,7 @@ def make_rows(old_rows):
                 new = draw.mutate(code)
                 row = {"id": "", "unit": unit, "file": str(path), "line": str(number),
                        "old": code, "new": new, "outcome": "not run", "note": ""}
-                previous = known.get((row["file"], code, new))
+                previous = known.get((row["file"], row["line"], code, new))
                 if previous:
                     row["outcome"], row["note"] = previous["outcome"], previous["note"]
                 rows.append(row)
