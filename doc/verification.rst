@@ -612,7 +612,7 @@ The figures below come from one pass over the table with ``--limit 3`` and three
 
 A row killed by a new test counts once, under that column.
 
-Most kills come from the unit's own tests. ``rls_random`` killed 112 of the 113 killed mutants of ``bhr_rls_issue`` and ``bhr_rls_cand``, ``formal_coef`` 117 of the bank's and ``bank_commands`` most of the rest, and ``formal_merge`` nearly every mutant of the merge. Many of these kills are assertions of the RTL itself, which the tests run with.
+Most kills come from the unit's own tests. ``rls_random`` killed 112 of the 113 killed mutants of ``bhr_rls_issue`` and ``bhr_rls_cand``, ``formal_coef`` 120 of the 188 of the bank and ``bank_commands`` 61, ``formal_merge`` all 87 of the merge, and ``smoke`` 88 of the 93 of the scheduler. Many of these kills are assertions of the RTL itself, which the tests run with.
 
 Inverting an enumerated state or an unpacked array does not build, so the state assignments of ``bhr_coef_access`` and ``bhr_coef_init``, and the pointer arrays of the merge, are not probed. The draw's operator list has no other operator for these lines.
 
