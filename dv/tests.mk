@@ -50,3 +50,8 @@ TESTS += \
 # Cover point tests
 TESTS += \
   buffers_ahead:tb_top:+TEST=buffers_ahead,+SEED=81
+
+# Tests added by the mutation probe
+TESTS += \
+  reset_pass_reads:tb_top:+TEST=reset_pass_reads,+SEED=61 \
+  init_partial_discard:tb_top:+TEST=init_partial_discard,+SEED=62

@@ -53,13 +53,13 @@ class bhr_test_buffers_ahead extends bhr_test;
   endtask
 endclass
 
-// Pick a cover point test by name, or else an adaptation test
+// Pick a cover point test by name
 function automatic bhr_test create_cover_test(string name);
   case (name)
     "buffers_ahead": begin
       bhr_test_buffers_ahead test = new();
       return test;
     end
-    default: return create_adapt_test(name);
+    default: return null;
   endcase
 endfunction

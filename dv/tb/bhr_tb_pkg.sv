@@ -3429,6 +3429,7 @@ package bhr_tb_pkg;
   // Adaptation and statistics tests
   `include "bhr_tb_adapt_tests.svh"
   `include "bhr_tb_cover_tests.svh"
+  `include "bhr_tb_probe_tests.svh"
 
   // Test names
   class bhr_test_factory;
@@ -3538,7 +3539,12 @@ package bhr_tb_pkg;
           bhr_test_bank_conversion_rails test = new();
           return test;
         end
-        default: return create_cover_test(name);
+        default: begin
+          bhr_test test = create_adapt_test(name);
+          if (test == null) test = create_cover_test(name);
+          if (test == null) test = create_probe_test(name);
+          return test;
+        end
       endcase
     endfunction
   endclass
