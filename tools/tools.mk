@@ -75,6 +75,8 @@ version_cmd = status=0; for tool in $(VERSION_TOOLS); do \
   if command -v $$tool > /dev/null; then printf '%s: ' $$tool; $$tool --version 2>&1 | head -n 1; \
   else echo "$$tool: not found"; status=1; fi; done; exit $$status
 
+include tools/equiv.mk
+
 # Synthesis
 # The ASAP7 RVT cells at the slow corner, then the register-file macro, whose library is
 # read last because the first library sets the time unit (ps).
