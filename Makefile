@@ -65,7 +65,8 @@ TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test coverage formal \
-  mutants study accuracy adaptation synth pnr versions clean FORCE
+  mutants study accuracy adaptation synth pnr versions clean FORCE \
+  equiv equiv-stages gatesim gatereset gate-netlist
 
 help:
 	@echo "Targets:"
@@ -83,6 +84,9 @@ help:
 	@echo "  versions    print the tool versions"
 	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
 	@echo "  pnr         not yet set up"
+	@echo "  equiv       equivalence of the routed UNIT (PARAMS) or of every unit of EQUIV_LIST"
+	@echo "  gatesim     one top-level test on the synthesized netlist"
+	@echo "  gatereset   reset of the synthesized netlist from an unknown start"
 	@echo "Simulators (SIM): $(SIMULATORS)"
 
 # Lint
@@ -286,6 +290,116 @@ formal-sim:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# Equivalence of the routed units
+# Each unit of the layout list is proved against its RTL from the routed netlist of make pnr. A
+# list entry is a module with its parameters after a colon, separated by commas.
+EQUIV_LIST ?= $(if $(PNR_LIST),$(PNR_LIST),bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 \
+  bhr_lane_acs:BACKWARD=1 bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress \
+  bhr_bmu:PATTERNS=16 bhr_coef bhr_merge bhr_rls_cand bhr_rls_issue bhr_rls_gain bhr_rls_pupdate)
+EQUIV_ROOT := $(BUILD)/equiv
+EQUIV_LAYOUT_ROOT ?= $(BUILD)/pnr
+UNIT ?=
+PARAMS ?=
+EQUIV_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip $(PARAMS)))))
+EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)
+EQUIV_LAYOUT = $(EQUIV_LAYOUT_ROOT)/$(EQUIV_TAG)
+EQUIV_NETLIST = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
+
+equiv:
+ifeq ($(UNIT),)
+	@failed=(); \
+	for entry in $(EQUIV_LIST); do \
+	  unit=$${entry%%:*}; params=; \
+	  if [ "$$unit" != "$$entry" ]; then params=$${entry#*:}; params=$${params//,/ }; fi; \
+	  $(MAKE) --no-print-directory equiv UNIT=$$unit PARAMS="$$params" || failed+=("$$entry"); \
+	done; \
+	echo "Proofs: $(words $(EQUIV_LIST)) run, $${#failed[@]} failed $${failed[*]}"; \
+	[ $${#failed[@]} -eq 0 ]
+else
+	@mkdir -p $(EQUIV_ROOT)
+	@if [ ! -f $(EQUIV_NETLIST) ]; then \
+	  echo "make equiv: no routed netlist $(EQUIV_NETLIST), run make pnr UNIT=$(UNIT)" \
+	    "PARAMS='$(PARAMS)' first"; \
+	  echo "failed: no routed netlist" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; exit 1; fi
+	@rm -rf $(EQUIV_DIR)
+	@mkdir -p $(EQUIV_DIR)/in
+	@echo "Equivalence of $(UNIT) $(PARAMS) in $(EQUIV_DIR)"
+	@echo "Synthesizing $(UNIT) again with its inner stages"
+	@$(MAKE) --no-print-directory equiv-stages TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
+	  SYNTH_DIR=$(EQUIV_DIR)/synth STAGES_DIR=$(EQUIV_DIR)/in/stages > $(EQUIV_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(EQUIV_DIR)/synth.log; echo "make equiv: synthesis of $(UNIT) failed"; \
+	  echo "failed: synthesis" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; exit 1; }
+	@if cmp -s $(EQUIV_DIR)/synth/$(UNIT).v $(EQUIV_LAYOUT)/synth/$(UNIT).v; then \
+	  echo "The netlist is the one that was laid out"; \
+	else \
+	  echo "Note: the netlist differs from $(EQUIV_LAYOUT)/synth/$(UNIT).v, so the stages guide" \
+	    "the proof less"; \
+	fi
+	@echo "Writing the reference of $(UNIT)"
+	@$(call equiv_ref_cmd,$(UNIT),$(PARAMS),$(EQUIV_DIR)/in/ref.v,$(strip \
+	  $(EQUIV_DIR)/findings.txt)) > $(EQUIV_DIR)/ref.log 2>&1 || { tail -n 20 $(EQUIV_DIR)/ref.log; \
+	  echo "make equiv: the reference of $(UNIT) was refused"; \
+	  echo "failed: reference" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; exit 1; }
+	@grep -E '$(equiv_findings_re)' $(EQUIV_DIR)/findings.txt | sed 's/^/Finding: /' || true
+	@cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v
+	@$(call equiv_job_cmd,$(EQUIV_DIR),$(UNIT))
+	@echo "Proving $(EQUIV_NETLIST) against the RTL"
+	@start=$$(date +%s); \
+	( $(call equiv_run_cmd,$(EQUIV_DIR)) ) > $(EQUIV_DIR)/run.log 2>&1; status=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	grep -E '$(equiv_verdict_re)' $(EQUIV_DIR)/run.log | tail -n 1; \
+	if [ $$status -eq 0 ]; then verdict=passed; \
+	elif [ $$status -eq 1 ]; then verdict="failed: not equivalent"; \
+	elif [ $$status -eq 2 ]; then verdict="failed: no answer"; \
+	elif [ $$status -eq 124 ] || [ $$status -eq 137 ]; then verdict="failed: time-out"; \
+	else verdict="failed: exit status $$status"; fi; \
+	echo "$$verdict $$elapsed s" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; \
+	echo "$(UNIT) $(PARAMS): $$verdict after $$elapsed s, log in $(EQUIV_DIR)/run.log"; \
+	[ $$status -eq 0 ]
+endif
+
+# Synthesis of one unit with its inner stages, called by equiv
+equiv-stages: SYNTH_SDC := syn/constraints.sdc
+equiv-stages: SYNTH_RESET := rst_ni
+equiv-stages:
+	@mkdir -p $(SYNTH_DIR) $(STAGES_DIR)
+	$(call equiv_synth_cmd,$(STAGES_DIR))
+
+# Gate-level simulation of the synthesized design
+# The netlist of make synth runs on the cell models from an unknown start. The testbench has no
+# internal candidate records, so it builds without their checker.
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_DIR := $(BUILD)/gate
+GATE_TEST ?= gate_adapt
+GATE_SEED ?= 61
+GATE_TIMEOUT ?= 3600
+
+gate-netlist:
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "No netlist $(GATE_NETLIST), run make synth first"; exit 1; fi
+	@newer=$$(find rtl -name '*.sv' -newer $(GATE_NETLIST) | head -n 1); \
+	if [ -n "$$newer" ]; then \
+	  echo "$$newer is newer than $(GATE_NETLIST), run make synth again"; exit 1; fi
+	@mkdir -p $(GATE_DIR)
+	@echo ok > $(GATE_DIR)/build.status
+
+gatesim: gate-netlist
+	@echo "Gate-level test $(GATE_TEST) on $(GATE_NETLIST)"
+	@tools/run_test.sh gatesim $(GATE_DIR)/build.status $(GATE_DIR)/gatesim.log \
+	  $(GATE_DIR)/gatesim.result $(GATE_TIMEOUT) '$(gate_fail_re)' -- \
+	  $(call gate_sim_cmd,tb_gate,$(GATE_NETLIST),dv/gate/tb_gate.f,+TEST=$(GATE_TEST) \
+	  +SEED=$(GATE_SEED))
+	@grep -E '^(summary|\[[0-9]+\])' $(GATE_DIR)/gatesim.log || true
+	@[ "$$(head -n 1 $(GATE_DIR)/gatesim.result)" = passed ]
+
+gatereset: gate-netlist
+	@echo "Reset from an unknown start on $(GATE_NETLIST)"
+	@tools/run_test.sh gatereset $(GATE_DIR)/build.status $(GATE_DIR)/gatereset.log \
+	  $(GATE_DIR)/gatereset.result $(GATE_TIMEOUT) '$(gate_fail_re)' -- \
+	  $(call gate_sim_cmd,tb_gate_reset,$(GATE_NETLIST),dv/gate/tb_gate_reset.f)
+	@grep -v -E '^(TEST|$$)' $(GATE_DIR)/gatereset.log | tail -n 25 || true
+	@[ "$$(head -n 1 $(GATE_DIR)/gatereset.result)" = passed ]
 
 # Synthesis
 SYNTH_DIR := $(BUILD)/synth
