@@ -57,6 +57,6 @@ ASAP7_CELL_MODELS = $(addprefix $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_,AO_RVT
 GATE_THREADS ?= 4
 
 # Arguments: testbench top, netlist, testbench file list, plusargs.
-gate_sim_cmd = TMPDIR=/tmp $(POPPY) sim --threads $(GATE_THREADS) --seed $(SEED) -nospecify \
+gate_sim_cmd = env TMPDIR=/tmp $(POPPY) sim --threads $(GATE_THREADS) --seed $(SEED) -nospecify \
   --top $(1) $(ASAP7_CELL_MODELS) $(MODELS) $(2) -f $(3) $(4)
 gate_fail_re := $(sim_fail_re_poppy)
