@@ -302,9 +302,12 @@ EQUIV_LAYOUT_ROOT ?= $(BUILD)/pnr
 UNIT ?=
 PARAMS ?=
 EQUIV_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip $(PARAMS)))))
-EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)
 EQUIV_LAYOUT = $(EQUIV_LAYOUT_ROOT)/$(EQUIV_TAG)
-EQUIV_NETLIST = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
+EQUIV_ROUTED = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
+# EQUIV_FROM=synth proves the netlist of synthesis instead, for units that are not laid out
+EQUIV_FROM ?= layout
+EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)$(if $(filter synth,$(EQUIV_FROM)),-synth)
+EQUIV_NETLIST = $(if $(filter synth,$(EQUIV_FROM)),$(EQUIV_DIR)/synth/$(UNIT).v,$(EQUIV_ROUTED))
 
 equiv:
 ifeq ($(UNIT),)
@@ -314,14 +317,20 @@ ifeq ($(UNIT),)
 	  if [ "$$unit" != "$$entry" ]; then params=$${entry#*:}; params=$${params//,/ }; fi; \
 	  $(MAKE) --no-print-directory equiv UNIT=$$unit PARAMS="$$params" || failed+=("$$entry"); \
 	done; \
+	for entry in $(EQUIV_LIST); do \
+	  tag=$${entry//=/}; tag=$${tag/:/-}; tag=$${tag//,/-}; \
+	  result=$(EQUIV_ROOT)/$$tag$(if $(filter synth,$(EQUIV_FROM)),-synth).result; \
+	  printf '%-36s %s\n' "$$entry" "$$(cat $$result 2>/dev/null || echo 'no result')"; \
+	done; \
 	echo "Proofs: $(words $(EQUIV_LIST)) run, $${#failed[@]} failed $${failed[*]}"; \
 	[ $${#failed[@]} -eq 0 ]
 else
 	@mkdir -p $(EQUIV_ROOT)
-	@if [ ! -f $(EQUIV_NETLIST) ]; then \
-	  echo "make equiv: no routed netlist $(EQUIV_NETLIST), run make pnr UNIT=$(UNIT)" \
+	@rm -f $(EQUIV_DIR).result
+	@if [ "$(EQUIV_FROM)" != synth ] && [ ! -f $(EQUIV_ROUTED) ]; then \
+	  echo "make equiv: no routed netlist $(EQUIV_ROUTED), run make pnr UNIT=$(UNIT)" \
 	    "PARAMS='$(PARAMS)' first"; \
-	  echo "failed: no routed netlist" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; exit 1; fi
+	  echo "failed: no routed netlist" > $(EQUIV_DIR).result; exit 1; fi
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in
 	@echo "Equivalence of $(UNIT) $(PARAMS) in $(EQUIV_DIR)"
@@ -329,8 +338,10 @@ else
 	@$(MAKE) --no-print-directory equiv-stages TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
 	  SYNTH_DIR=$(EQUIV_DIR)/synth STAGES_DIR=$(EQUIV_DIR)/in/stages > $(EQUIV_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(EQUIV_DIR)/synth.log; echo "make equiv: synthesis of $(UNIT) failed"; \
-	  echo "failed: synthesis" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; exit 1; }
-	@if cmp -s $(EQUIV_DIR)/synth/$(UNIT).v $(EQUIV_LAYOUT)/synth/$(UNIT).v; then \
+	  echo "failed: synthesis" > $(EQUIV_DIR).result; exit 1; }
+	@if [ "$(EQUIV_FROM)" = synth ]; then \
+	  echo "The netlist of synthesis is proved, not a routed one"; \
+	elif cmp -s $(EQUIV_DIR)/synth/$(UNIT).v $(EQUIV_LAYOUT)/synth/$(UNIT).v; then \
 	  echo "The netlist is the one that was laid out"; \
 	else \
 	  echo "Note: the netlist differs from $(EQUIV_LAYOUT)/synth/$(UNIT).v, so the stages guide" \
@@ -340,7 +351,7 @@ else
 	@$(call equiv_ref_cmd,$(UNIT),$(PARAMS),$(EQUIV_DIR)/in/ref.v,$(strip \
 	  $(EQUIV_DIR)/findings.txt)) > $(EQUIV_DIR)/ref.log 2>&1 || { tail -n 20 $(EQUIV_DIR)/ref.log; \
 	  echo "make equiv: the reference of $(UNIT) was refused"; \
-	  echo "failed: reference" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; exit 1; }
+	  echo "failed: reference" > $(EQUIV_DIR).result; exit 1; }
 	@grep -E '$(equiv_findings_re)' $(EQUIV_DIR)/findings.txt | sed 's/^/Finding: /' || true
 	@cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v
 	@$(call equiv_job_cmd,$(EQUIV_DIR),$(UNIT))
@@ -354,7 +365,7 @@ else
 	elif [ $$status -eq 2 ]; then verdict="failed: no answer"; \
 	elif [ $$status -eq 124 ] || [ $$status -eq 137 ]; then verdict="failed: time-out"; \
 	else verdict="failed: exit status $$status"; fi; \
-	echo "$$verdict $$elapsed s" > $(EQUIV_ROOT)/$(EQUIV_TAG).result; \
+	echo "$$verdict $$elapsed s" > $(EQUIV_DIR).result; \
 	echo "$(UNIT) $(PARAMS): $$verdict after $$elapsed s, log in $(EQUIV_DIR)/run.log"; \
 	[ $$status -eq 0 ]
 endif
