@@ -382,8 +382,9 @@ equiv-stages:
 # internal candidate records, so it builds without their checker.
 GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GATE_DIR := $(BUILD)/gate
-GATE_TEST ?= gate_adapt
-GATE_SEED ?= 61
+# The test runs with the plusargs of its entry in dv/tests.mk
+GATE_TEST ?= adapt_training_basic
+GATE_ENTRY = $(firstword $(filter $(GATE_TEST):tb_top:%,$(TESTS)))
 GATE_TIMEOUT ?= 3600
 
 gate-netlist:
@@ -396,11 +397,12 @@ gate-netlist:
 	@echo ok > $(GATE_DIR)/build.status
 
 gatesim: gate-netlist
+	@if [ -z "$(GATE_ENTRY)" ]; then echo "No test of tb_top named $(GATE_TEST)"; exit 1; fi
 	@echo "Gate-level test $(GATE_TEST) on $(GATE_NETLIST)"
 	@tools/run_test.sh gatesim $(GATE_DIR)/build.status $(GATE_DIR)/gatesim.log \
 	  $(GATE_DIR)/gatesim.result $(GATE_TIMEOUT) '$(gate_fail_re)' -- \
-	  $(call gate_sim_cmd,tb_gate,$(GATE_NETLIST),dv/gate/tb_gate.f,+TEST=$(GATE_TEST) \
-	  +SEED=$(GATE_SEED))
+	  $(call gate_sim_cmd,tb_gate,$(GATE_NETLIST),dv/gate/tb_gate.f,$(call \
+	  test_args,$(GATE_ENTRY)))
 	@grep -E '^(summary|\[[0-9]+\])' $(GATE_DIR)/gatesim.log || true
 	@[ "$$(head -n 1 $(GATE_DIR)/gatesim.result)" = passed ]
 

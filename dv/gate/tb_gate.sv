@@ -86,10 +86,9 @@ module tb_gate;
     bhr_test test;
     string name;
     int unsigned seed;
-    if (!$value$plusargs("TEST=%s", name)) name = "gate_adapt";
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    test = create_gate_test(name);
-    if (test == null) test = bhr_test_factory::create(name);
+    test = bhr_test_factory::create(name);
     if (test == null) begin
       $display("unknown test %s", name);
       $display("TEST FAILED");

@@ -3428,7 +3428,6 @@ package bhr_tb_pkg;
 
   // Adaptation and statistics tests
   `include "bhr_tb_adapt_tests.svh"
-  `include "bhr_tb_gate_tests.svh"
 
   // Test names
   class bhr_test_factory;
