@@ -348,3 +348,80 @@ Note these limits of the plan:
 - Paths between units are checked only in ``make synth`` and through the port budgets of the constraints. A unit laid out alone gives 30% of the period to each side of every port, which is stricter than most internal ports need.
 
 Each layout is run at the slow and fast corners of the platform (``CORNERS = WC BC``). The configuration takes the design name, the parameters and the netlist from the command line, and keeps to the variables of the OpenROAD flow.
+
+Equivalence and gate-level simulation
+-------------------------------------
+
+Every unit that is laid out is proved equal to its RTL from its routed netlist, and the netlist of the whole design from ``make synth`` is simulated at gate level. Neither runs in CI. The tools and their settings are listed in *Tools*, section *Steps*.
+
+Equivalence of the routed units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run ``make pnr`` for a unit first, then ``make equiv`` with the same ``UNIT`` and ``PARAMS``, for example::
+
+   make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16
+   make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16
+
+``make equiv`` without a unit proves every unit of the layout list in turn and prints a table of the results. For each unit the target takes the routed netlist from ``build/pnr/TAG/results/asap7/UNIT/base/6_final.v``, where ``TAG`` is the unit followed by its parameters as ``make pnr`` names it. It synthesizes the unit again with the same settings to keep the inner stages of synthesis, which guide the equivalence checker but are not trusted by it, and reports whether that netlist is byte for byte the one that was laid out. It then writes the reference of the RTL, with the register-file macros as black boxes, and runs the proof in ``build/equiv/TAG``. The outcome and the run time are written to ``build/equiv/TAG.result``.
+
+A pass means that the routed netlist can replace the RTL: from every power-up state of the netlist, its outputs equal those of the RTL started from some power-up state, in every cycle of ``clk_i`` and for every input sequence. Registers may be merged, copied or moved. The macros are compared at their pins, so every macro instance must see the same inputs in both designs. Only a proof counts as a pass. A difference, a proof left open when its budget (``EQUIV_BUDGET``, 1,800 s) runs out, a missing routed netlist and a refused input all fail the target.
+
+``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Run
+     - Result
+     - Run time of the proof
+   * - ``make equiv UNIT=bhr_csr``
+     - equivalent
+     - 41 s
+   * - ``make equiv UNIT=bhr_lane_acs``
+     - equivalent
+     - 14 s
+   * - ``make equiv UNIT=bhr_lane_llr``
+     - equivalent
+     - 43 s
+   * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
+     - equivalent
+     - 146 s
+
+A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
+
+The proofs leave these parts of the design unchecked:
+
+- The logic outside the laid-out units: the top level with its reset synchronizer, the lane's own logic with the alpha buffer, the glue of the adaptation pipeline (``bhr_rls``) and the arithmetic of ``bhr_rls_math`` outside the gain and P update.
+- The full BMU, which is proved at ``PATTERNS=16`` only.
+- The inside of the macros, which are black boxes.
+- Timing, and glitches on clocks and resets. The guard against them is the checker's best effort.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` runs one top-level test on ``build/synth/bhr_ddnp.v``, and ``make gatereset`` checks how that netlist leaves reset. Run ``make synth`` first. Both targets refuse a netlist that is missing or older than a source of ``rtl/``, and they accept a netlist with or without the module hierarchy. The netlist runs on the functional models of the platform's cells, with the timing checks off and no delays, and the macros run on the macro model of ``dv/models``. Every cell starts from X, and only the reset makes the design known.
+
+The gate-level testbench ``tb_gate`` (``dv/gate``) is ``tb_top`` without the checker of the internal candidate records, which a netlist does not have. It runs the test classes of ``tb_top`` with the plusargs of their entry in ``dv/tests.mk``. The test is ``adapt_training_basic`` unless ``GATE_TEST`` names another. It sends a training sector with adaptation on and applies a pass, then sends a second training sector and applies a fail, and reads the bank and the statistics between the steps. The scoreboard compares every LLR and every register read with the model, and the assertions of ``tb_top`` on the output stream and on the ports in reset are kept.
+
+The following are not checked at gate level:
+
+- the candidate records and the gaps to the next erasure that their checker compares,
+- the assertions inside the RTL, which synthesis drops,
+- timing, because the cells have no delays.
+
+``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Run
+     - Result
+     - Run time
+   * - ``make gatesim`` (``adapt_training_basic``, 28,333 cycles)
+     - passed
+     - 239 s
+   * - ``make gatereset`` (2,025 cycles)
+     - passed
+     - 27 s
