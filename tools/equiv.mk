@@ -12,9 +12,11 @@ EQUIV_BUDGET ?= 1800
 equiv_synth_cmd = $(subst tools/synth.tcl,tools/equiv_synth.tcl -stages $(1),$(synth_cmd))
 
 # Reference of the RTL: one flat module of word-level cells, with the macros as boxes
-# Arguments: top, parameters as NAME=VALUE, output file, findings file.
+# Arguments: top, parameters as NAME=VALUE, output file, findings file, modules laid out apart
+# (boxes too).
 equiv_ref_cmd = TMPDIR=/tmp $(GATESYN) ref --top $(1) $(addprefix -G ,$(2)) \
-  $(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),--lib $(lib)) $(addprefix --blackbox ,$(MACROS)) \
+  $(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),--lib $(lib)) \
+  $(addprefix --blackbox ,$(MACROS) $(5)) \
   --threads $(TOOL_THREADS) -o $(3) --findings $(4) $(INCLUDE_FLAGS) -f $(RTL_LIST)
 
 # Findings of the reference that change what a proof means
