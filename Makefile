@@ -296,7 +296,7 @@ formal-sim:
 # list entry is a module with its parameters after a colon, separated by commas.
 EQUIV_LIST ?= $(if $(PNR_LIST),$(PNR_LIST),bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 \
   bhr_lane_acs:BACKWARD=1 bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress \
-  bhr_bmu:PATTERNS=16 bhr_coef bhr_merge bhr_rls_cand bhr_rls_issue bhr_rls_gain bhr_rls_pupdate)
+  bhr_bmu:PATTERNS=16 bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
 EQUIV_ROOT := $(BUILD)/equiv
 EQUIV_LAYOUT_ROOT ?= $(BUILD)/pnr
 UNIT ?=
@@ -307,6 +307,8 @@ EQUIV_ROUTED = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
 # EQUIV_FROM=synth proves the netlist of synthesis instead, for units that are not laid out
 EQUIV_FROM ?= layout
 EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)$(if $(filter synth,$(EQUIV_FROM)),-synth)
+# Modules that the layout places as parts stay boxes, and are proved as units of their own
+EQUIV_PARTS = $(PNR_PARTS_$(UNIT))
 EQUIV_NETLIST = $(if $(filter synth,$(EQUIV_FROM)),$(EQUIV_DIR)/synth/$(UNIT).v,$(EQUIV_ROUTED))
 
 equiv:
@@ -336,8 +338,9 @@ else
 	@echo "Equivalence of $(UNIT) $(PARAMS) in $(EQUIV_DIR)"
 	@echo "Synthesizing $(UNIT) again with its inner stages"
 	@$(MAKE) --no-print-directory equiv-stages TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
-	  SYNTH_DIR=$(EQUIV_DIR)/synth STAGES_DIR=$(EQUIV_DIR)/in/stages > $(EQUIV_DIR)/synth.log 2>&1 \
-	  || { tail -n 20 $(EQUIV_DIR)/synth.log; echo "make equiv: synthesis of $(UNIT) failed"; \
+	  SYNTH_BLACKBOXES='$(EQUIV_PARTS)' SYNTH_DIR=$(EQUIV_DIR)/synth \
+	  STAGES_DIR=$(EQUIV_DIR)/in/stages > $(EQUIV_DIR)/synth.log 2>&1 || { \
+	  tail -n 20 $(EQUIV_DIR)/synth.log; echo "make equiv: synthesis of $(UNIT) failed"; \
 	  echo "failed: synthesis" > $(EQUIV_DIR).result; exit 1; }
 	@if [ "$(EQUIV_FROM)" = synth ]; then \
 	  echo "The netlist of synthesis is proved, not a routed one"; \
@@ -349,7 +352,8 @@ else
 	fi
 	@echo "Writing the reference of $(UNIT)"
 	@$(call equiv_ref_cmd,$(UNIT),$(PARAMS),$(EQUIV_DIR)/in/ref.v,$(strip \
-	  $(EQUIV_DIR)/findings.txt)) > $(EQUIV_DIR)/ref.log 2>&1 || { tail -n 20 $(EQUIV_DIR)/ref.log; \
+	  $(EQUIV_DIR)/findings.txt),$(EQUIV_PARTS)) > $(EQUIV_DIR)/ref.log 2>&1 || { \
+	  tail -n 20 $(EQUIV_DIR)/ref.log; \
 	  echo "make equiv: the reference of $(UNIT) was refused"; \
 	  echo "failed: reference" > $(EQUIV_DIR).result; exit 1; }
 	@grep -E '$(equiv_findings_re)' $(EQUIV_DIR)/findings.txt | sed 's/^/Finding: /' || true
