@@ -304,8 +304,10 @@ PARAMS ?=
 EQUIV_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip $(PARAMS)))))
 EQUIV_LAYOUT = $(EQUIV_LAYOUT_ROOT)/$(EQUIV_TAG)
 EQUIV_ROUTED = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
-# EQUIV_FROM=synth proves the netlist of synthesis instead, for units that are not laid out
+# EQUIV_FROM=synth proves the netlist of synthesis instead, for units that are not laid out.
+# EQUIV_RESET=1 compares the two designs only from reset.
 EQUIV_FROM ?= layout
+EQUIV_RESET ?=
 EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)$(if $(filter synth,$(EQUIV_FROM)),-synth)
 # Modules that the layout places as parts stay boxes, and are proved as units of their own
 EQUIV_PARTS = $(PNR_PARTS_$(UNIT))
@@ -369,7 +371,8 @@ else
 	elif [ $$status -eq 2 ]; then verdict="failed: no answer"; \
 	elif [ $$status -eq 124 ] || [ $$status -eq 137 ]; then verdict="failed: time-out"; \
 	else verdict="failed: exit status $$status"; fi; \
-	echo "$$verdict $$elapsed s" > $(EQUIV_DIR).result; \
+	echo "$$verdict $$elapsed s$(if $(filter 1,$(EQUIV_RESET)),$(comma) from reset)" \
+	  > $(EQUIV_DIR).result; \
 	echo "$(UNIT) $(PARAMS): $$verdict after $$elapsed s, log in $(EQUIV_DIR)/run.log"; \
 	[ $$status -eq 0 ]
 endif
