@@ -366,11 +366,13 @@ Run ``make pnr`` for a unit first, then ``make equiv`` with the same ``UNIT`` an
 
 A pass means that the routed netlist can replace the RTL: from every power-up state of the netlist, its outputs equal those of the RTL started from some power-up state, in every cycle of ``clk_i`` and for every input sequence. Registers may be merged, copied or moved. The macros are compared at their pins, so every macro instance must see the same inputs in both designs. Only a proof counts as a pass. A difference, a proof left open when its budget (``EQUIV_BUDGET``, 1,800 s) runs out, a missing routed netlist and a refused input all fail the target.
 
-``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out.
+A module that the layout places as a part inside its parent (the gain and the P update inside ``bhr_rls``) is a black box in the proof of the parent, like a macro, and is proved as a unit of its own. ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
+
+Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset, and found the netlist of synthesis byte for byte equal to the one that was laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 50 15 15
 
    * - Run
      - Result
@@ -381,18 +383,33 @@ A pass means that the routed netlist can replace the RTL: from every power-up st
    * - ``make equiv UNIT=bhr_lane_acs``
      - equivalent
      - 14 s
+   * - ``make equiv UNIT=bhr_lane_acs PARAMS=CHAINED=1``
+     - equivalent
+     - 21 s
+   * - ``make equiv UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
+     - equivalent
+     - 18 s
+   * - ``make equiv UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
+     - equivalent
+     - 36 s
    * - ``make equiv UNIT=bhr_lane_llr``
      - equivalent
      - 43 s
+   * - ``make equiv UNIT=bhr_ingress`` (4 macros)
+     - equivalent
+     - 49 s
    * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
      - equivalent
      - 146 s
+
+The machine was shared with other work, so the run times are only a guide. ``bhr_coef``, ``bhr_rls_gain``, ``bhr_rls_pupdate`` and ``bhr_rls`` of the layout list have not been proved yet. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
 A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
 
 The proofs leave these parts of the design unchecked:
 
-- The logic outside the laid-out units: the top level with its reset synchronizer, the lane's own logic with the alpha buffer, the glue of the adaptation pipeline (``bhr_rls``) and the arithmetic of ``bhr_rls_math`` outside the gain and P update.
+- The logic outside the units of the layout list: the top level with its reset synchronizer, the lane's own logic with the alpha buffer, and the merge (``bhr_merge``).
+- The units of the layout list that are not proved yet (see above).
 - The full BMU, which is proved at ``PATTERNS=16`` only.
 - The inside of the macros, which are black boxes.
 - Timing, and glitches on clocks and resets. The guard against them is the checker's best effort.
@@ -421,7 +438,7 @@ The following are not checked at gate level:
      - Run time
    * - ``make gatesim`` (``adapt_training_basic``, 28,333 cycles)
      - passed
-     - 239 s
+     - 135 s
    * - ``make gatereset`` (2,025 cycles)
      - passed
      - 27 s
