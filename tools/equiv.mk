@@ -28,7 +28,7 @@ equiv_findings_re := ^(x|z|undriven|init|latch|full_case|parallel_case|stop)
 # netlist replaces the RTL: every power-up state of the netlist must act as some power-up state
 # of the RTL, with registers free to be merged, copied or moved. The macros are compared at their
 # pins, and the single clock is clk_i. With EQUIV_RESET=1 both designs are first held in reset
-# by rst_ni low, so that only states reached from reset are compared.
+# by rst_ni low for two clocks, so that only states reached from reset are compared.
 equiv_job_cmd = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -40,7 +40,7 @@ equiv_job_cmd = printf '%s\n' \
   "golden_x: free" \
   "coarse_cells: true" \
   "clock: ['clk_i']" \
-  $(if $(filter 1,$(EQUIV_RESET)),"reset: {rst_ni: 0}") \
+  $(if $(filter 1,$(EQUIV_RESET)),"reset: {rst_ni: 0}" "reset_cycles: 2") \
   "hints: ['in/stages']" \
   "budget_wall_s: $(EQUIV_BUDGET)" \
   "threads: $(TOOL_THREADS)" \
