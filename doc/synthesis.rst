@@ -407,8 +407,11 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
    * - ``make equiv UNIT=bhr_rls_gain``
      - equivalent
      - 874 s
+   * - ``make equiv UNIT=bhr_rls_pupdate``
+     - equivalent
+     - 79 s
 
-The machine was shared with other work, so the run times are only a guide. ``bhr_rls_pupdate`` and ``bhr_rls`` of the layout list have not been proved yet, and the layout of ``bhr_rls`` itself did not pass. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
+The machine was shared with other work, so the run times are only a guide. ``bhr_rls``, the last unit of the layout list, has not been proved yet. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
 A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
 
