@@ -368,7 +368,7 @@ A pass means that the routed netlist can replace the RTL: from every power-up st
 
 A module that the layout places as a part inside its parent (the gain and the P update inside ``bhr_rls``) is a black box in the proof of the parent, like a macro, and is proved as a unit of its own. ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
 
-Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset, and found the netlist of synthesis byte for byte equal to the one that was laid out.
+Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset. For every unit but ``bhr_rls`` the netlist of synthesis was byte for byte the one that was laid out. ``bhr_rls`` was synthesized again without its parts as black boxes, so its stages described a different netlist and guided the proof less.
 
 .. list-table::
    :header-rows: 1
@@ -410,15 +410,17 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
    * - ``make equiv UNIT=bhr_rls_pupdate``
      - equivalent
      - 79 s
+   * - ``make equiv UNIT=bhr_rls`` (gain and P update as boxes)
+     - equivalent
+     - 74 s
 
-The machine was shared with other work, so the run times are only a guide. ``bhr_rls``, the last unit of the layout list, has not been proved yet. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
+The machine was shared with other work, so the run times are only a guide. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
 A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
 
 The proofs leave these parts of the design unchecked:
 
 - The logic outside the units of the layout list: the top level with its reset synchronizer, the lane's own logic with the alpha buffer, and the merge (``bhr_merge``).
-- The units of the layout list that are not proved yet (see above).
 - The full BMU, which is proved at ``PATTERNS=16`` only.
 - The inside of the macros, which are black boxes.
 - Timing, and glitches on clocks and resets. The guard against them is the checker's best effort.
