@@ -440,6 +440,8 @@ The following are not checked at gate level:
 
 ``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
 
+Both runs below used the netlist of ``make synth`` with the default settings (844,240 cells, 16 macros), in which every module is kept and logic is optimized across the borders.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20
