@@ -414,7 +414,7 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
      - equivalent
      - 74 s
 
-The machine was shared with other work, so the run times are only a guide. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
+The machine was shared with other work, so the run times are only a guide. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). The same run with ``EQUIV_RESET=1`` used up its budget of 1,800 s without an answer. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
 A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
 
