@@ -74,7 +74,7 @@ help:
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
-	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
+	@echo "  coverage    the tests under Verilator: lines, branches and cover points of the design"
 	@echo "  formal      the proofs of formal/*.sby, then their harnesses in the simulator"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
@@ -83,7 +83,7 @@ help:
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
 	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
-	@echo "  pnr         not yet set up"
+	@echo "  pnr         layout of UNIT (PARAMS) or of every unit of PNR_LIST, at both corners"
 	@echo "  equiv       equivalence of the routed UNIT (PARAMS) or of every unit of EQUIV_LIST"
 	@echo "  gatesim     one top-level test on the synthesized netlist"
 	@echo "  gatereset   reset of the synthesized netlist from an unknown start"
@@ -183,11 +183,16 @@ test-%: $(RTL_LIST)
 
 # Coverage
 # Every test runs, and the figures are written even when one fails, but the target then fails.
+# Stale exclusions stop the target before the tests, because they would hide other lines.
 COVERAGE_LIMIT ?= 90
+COVERAGE_UNHIT := dv/coverage_unhit.txt
 RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
+COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
+
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
+	@$(call coverage_exclusions_cmd,$(COVERAGE_EXCLUSIONS))
 	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
@@ -196,8 +201,8 @@ coverage:
 	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) > $(COVERAGE_DIR)/annotate.log 2>&1 || { \
 	  cat $(COVERAGE_DIR)/annotate.log; echo "verilator_coverage failed"; exit 1; }; \
 	set -o pipefail; $(call coverage_summary_cmd,$(COVERAGE_DIR)/merged.dat,$(strip \
-	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT)) | tee $(COVERAGE_DIR)/summary.txt \
-	  || status=1; \
+	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT),$(COVERAGE_UNHIT),$(strip \
+	  $(COVERAGE_BENCHES))) | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
@@ -249,7 +254,8 @@ FORMAL_SIM_DIR := $(FORMAL_DIR)/sim/$(SIM)
 FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \
   formal_merge:tb_merge_check:+cycles=200000 \
   formal_rls_issue:tb_rls_issue_check:+cycles=200000 \
-  formal_coef:tb_coef_check:+cycles=200000
+  formal_coef:tb_coef_check:+cycles=200000 \
+  formal_rls_cand:tb_rls_cand_check:+cycles=200000
 FORMAL_TEST_NAMES := $(foreach test,$(FORMAL_TESTS),$(call test_name,$(test)))
 
 formal: formal-proofs formal-sim
@@ -423,11 +429,15 @@ gatereset: gate-netlist
 
 # Synthesis
 SYNTH_DIR := $(BUILD)/synth
+SYNTH_BLACKBOXES ?=
 synth: SYNTH_SDC := syn/constraints.sdc
 synth: SYNTH_RESET := rst_ni
-synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu lane_acs=bhr_lane_acs \
-  lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math coef=bhr_coef \
-  coef_conv=bhr_coef_conv csr=bhr_csr
+synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu pattern=bhr_bmu_pattern \
+  lane_acs=bhr_lane_acs lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math \
+  coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
+# Every unit keeps the ports of its source, so that its netlist can be checked and simulated
+# alone. A unit synthesized alone (SYNTH_UNITS empty) is built whole.
+synth: SYNTH_KEEP = $(foreach unit,$(SYNTH_UNITS),$(lastword $(subst =, ,$(unit))))
 synth: $(RTL_LIST)
 	@mkdir -p $(SYNTH_DIR)
 	@rm -f $(SYNTH_DIR)/*.rpt $(SYNTH_DIR)/*.v $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/run.json
@@ -440,9 +450,89 @@ synth: $(RTL_LIST)
 	cat $(SYNTH_DIR)/units.rpt
 
 # Layout
+# Each unit is synthesized alone and laid out from that netlist at both corners. A list entry is
+# a module with its parameters after a colon, separated by commas.
+# Parts come before the layouts that place them.
+PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 \
+  bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef \
+  bhr_rls_gain bhr_rls_pupdate bhr_rls
+PNR_ROOT := $(BUILD)/pnr
+PNR_CELL_LIMIT := 40000
+UNIT ?=
+PARAMS ?=
+PNR_TAG = $(UNIT)$(if $(strip $(PARAMS)),-$(subst $(space),-,$(subst =,,$(strip $(PARAMS)))))
+PNR_DIR = $(PNR_ROOT)/$(PNR_TAG)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(UNIT)/base
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(UNIT)/base
+
+# Units laid out in parts
+# The RLS arithmetic is past the cell limit, so its gain and P update are laid out alone, with
+# their default parameters, which are those of their instances. The rest of the pipeline is
+# synthesized with the two as black boxes and places their abstracts as macros. The abstract of a
+# part is written from its final layout as it stands, because the flow's own target for it would
+# merge the GDS again. The flow reads no parameters, so they are dropped from the instances of
+# the parts, whose values are the defaults.
+PNR_PARTS_bhr_rls := bhr_rls_gain bhr_rls_pupdate
+PNR_PART_UNITS := $(sort $(foreach unit,$(PNR_LIST),$(PNR_PARTS_$(unit))))
+PNR_PARTS = $(PNR_PARTS_$(UNIT))
+part_results = $(PNR_ROOT)/$(1)/results/asap7/$(1)/base
+PNR_FLOW_VARS = $(if $(filter $(UNIT),$(PNR_PART_UNITS)),LAYOUT_ROLE=part) \
+  $(if $(PNR_PARTS),PART_LEFS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/$(part).lef)' PART_WC_LIBS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/$(part)_WC.lib)' PART_BC_LIBS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/$(part)_BC.lib)' PART_GDS='$(foreach part,$(PNR_PARTS),$(abspath \
+  $(call part_results,$(part)))/6_final.gds)')
+
 pnr:
-	@echo "make pnr: the layout flow is not set up yet"
-	@exit 1
+ifeq ($(UNIT),)
+	@failed=(); \
+	for entry in $(PNR_LIST); do \
+	  unit=$${entry%%:*}; params=; \
+	  if [ "$$unit" != "$$entry" ]; then params=$${entry#*:}; params=$${params//,/ }; fi; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit PARAMS="$$params" || failed+=("$$entry"); \
+	done; \
+	echo "Layouts: $(words $(PNR_LIST)) run, $${#failed[@]} failed $${failed[*]}"; \
+	[ $${#failed[@]} -eq 0 ]
+else
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "make pnr: FLOW_HOME does not name the layout flow"; exit 1; fi
+	@for part in $(PNR_PARTS); do \
+	  grep -q 'passed$$' $(PNR_ROOT)/$$part/layout.txt 2>/dev/null || { \
+	    echo "make pnr: part $$part of $(UNIT) has no passing layout, run make pnr UNIT=$$part"; \
+	    exit 1; }; \
+	done
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR) $(PNR_RESULTS)
+	@echo "Layout of $(UNIT) $(PARAMS) in $(PNR_DIR)"
+	@$(MAKE) --no-print-directory synth TOP=$(UNIT) SYNTH_PARAMS='$(PARAMS)' SYNTH_UNITS= \
+	  SYNTH_BLACKBOXES='$(PNR_PARTS)' SYNTH_DIR=$(PNR_DIR)/synth > $(PNR_DIR)/synth.log 2>&1 || { \
+	  tail -n 20 $(PNR_DIR)/synth.log; echo "make pnr: synthesis of $(UNIT) failed"; exit 1; }
+	@cells=$$(awk '$$1 == "cells" {print $$2}' $(PNR_DIR)/synth/summary.rpt); \
+	if ! [[ "$$cells" =~ ^[0-9]+$$ ]]; then \
+	  echo "make pnr: no cell count in $(PNR_DIR)/synth/summary.rpt"; exit 1; fi; \
+	echo "$(UNIT) synthesized to $$cells cells"; \
+	if [ $$cells -gt $(PNR_CELL_LIMIT) ]; then \
+	  echo "make pnr: $(UNIT) is past the layout limit of $(PNR_CELL_LIMIT) cells"; exit 1; fi
+	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	@if [ -n "$(PNR_PARTS)" ]; then \
+	  sed -E -i 's/^( *)($(subst $(space),|,$(strip $(PNR_PARTS)))) #\(.*\) ([^ ]+ \()$$/\1\2 \3/' \
+	  $(PNR_RESULTS)/1_2_yosys.v; fi
+	@cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "Placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"
+	@start=$$(date +%s); \
+	$(call pnr_flow_cmd,$(UNIT),$(PNR_DIR)/synth/$(UNIT).v,$(PNR_DIR),$(strip \
+	  $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc,finish) > $(PNR_DIR)/flow.log 2>&1; \
+	status=$$?; echo "Flow ended with status $$status after $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -eq 0 ] && [ -n "$(filter $(UNIT),$(PNR_PART_UNITS))" ]; then \
+	  echo "Writing the abstract of $(UNIT)"; \
+	  $(call pnr_flow_cmd,$(UNIT),$(PNR_DIR)/synth/$(UNIT).v,$(PNR_DIR),$(strip \
+	    $(PNR_RESULTS)/1_2_yosys.v),$(PNR_RESULTS)/1_2_yosys.sdc,do-generate_abstract) \
+	    >> $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
+	fi; \
+	[ $$status -eq 0 ] || tail -n 30 $(PNR_DIR)/flow.log; \
+	$(PYTHON) syn/check_layout.py --unit $(UNIT) --params '$(PARAMS)' --reports $(PNR_REPORTS) \
+	  --results $(PNR_RESULTS) --corners 'WC BC' --out $(PNR_DIR)/layout.txt && [ $$status -eq 0 ]
+endif
 
 versions:
 	@$(version_cmd)

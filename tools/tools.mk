@@ -57,17 +57,25 @@ sim_fail_re_verilator := %(Error|Fatal)
 coverage_report_cmd = $(VERILATOR_COVERAGE) --annotate $(1) --annotate-all --annotate-min 1 \
   --write $(2) --write-info $(3) $(4)
 
-# Coverage summary of the design, read from the merged data
-# Arguments: merged data file, exclusion file, design sources, lowest percentage per file.
+# Coverage summary of the design and its cover points, read from the merged data
+# Arguments: merged data file, exclusion file, design sources, lowest percentage per file, list
+# of points left unhit, testbench files that declare covergroups.
 # verilator_coverage prints one figure over all files and kinds. Its info file makes a branch of
 # every point on a line that holds more than one, blocks included, and none of a case arm alone
 # on its line, so the points are counted here. A point is keyed by file, line, column and kind,
 # which merges the instances and parameter sets of a module. Points of kind "block" are
 # statement blocks. Every other kind (if, else, elsif, case, cond_then, cond_else) is one arm
 # of a decision, whether Verilator types it "line" or "branch". A line is covered when a point
-# whose span holds it was hit.
-coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -f tools/coverage_summary.awk $(2) $(1)
+# whose span holds it was hit. Cover properties are the points of kind "user", named by module
+# and label, and covergroup bins are the points of kind "covergroup", named by group, coverpoint
+# or cross and bin. Ignore and illegal bins carry a bin type and are not counted.
+coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -v exclusion_file=$(2) \
+  -v unhit_file=$(5) -v benches='$(6)' -f tools/coverage_summary.awk $(2) $(5) $(1)
 
+# Check that every excluded range of design lines still starts, and ends, on the line its
+# fragment names. Argument: exclusion file.
+coverage_exclusions_cmd = awk -v mode=exclusions -v exclusion_file=$(1) \
+  -f tools/coverage_summary.awk $(1)
 
 # Versions, as the tools print them
 VERSION_TOOLS = $(POPPY) $(GATESYN) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT)
@@ -97,15 +105,34 @@ SYNTH_EFFORT ?= medium
 # Speed came out 90 ps better than balanced on the whole design at the same area
 SYNTH_GOAL ?= speed
 
-# The Makefile sets SYNTH_DIR, SYNTH_SDC, SYNTH_RESET, SYNTH_UNITS (name=module) and
-# SYNTH_PARAMS (top parameters as NAME=VALUE).
+# How the whole design is built
+# Every module of SYNTH_KEEP keeps the ports of its source and is built in its place with the
+# timing of the whole design. The timing report takes the clock as ideal, estimates every wire
+# from the area of the whole design and buffers nothing, while the synthesizer builds for its own
+# layout estimate, which leaves fan-out trees to layout. So the whole design is built for 80% of
+# the period by that estimate, with fan-out and slew limits that make it build its own trees.
+# A unit synthesized alone (no SYNTH_KEEP) is built whole as before.
+SYNTH_HIERARCHY ?= in_place
+SYNTH_FIGURES ?= $(if $(SYNTH_KEEP),aim 0.8)
+SYNTH_MAX_FANOUT ?= $(if $(SYNTH_KEEP),16)
+SYNTH_MAX_TRANSITION ?= $(if $(SYNTH_KEEP),150)
+synth_build_flags = $(addprefix -keep ,$(SYNTH_KEEP)) -hierarchy $(SYNTH_HIERARCHY) \
+  $(if $(SYNTH_FIGURES),-figures '$(SYNTH_FIGURES)') \
+  $(if $(SYNTH_MAX_FANOUT),-max_fanout $(SYNTH_MAX_FANOUT)) \
+  $(if $(SYNTH_MAX_TRANSITION),-max_transition $(SYNTH_MAX_TRANSITION))
+
+# The Makefile sets SYNTH_DIR, SYNTH_SDC, SYNTH_RESET, SYNTH_UNITS (name=module), SYNTH_KEEP
+# (modules that keep their ports) and SYNTH_PARAMS (top parameters as NAME=VALUE).
 synth_cmd = TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synth.tcl \
-  -top $(TOP) -list $(RTL_LIST) $(addprefix -include ,$(INCLUDES)) \
+  -top $(TOP) -list $(RTL_LIST) $(addprefix -include ,$(INCLUDES)) $(synth_build_flags) \
   $(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),-lib $(lib)) \
   $(foreach lef,$(ASAP7_LEFS) $(MACRO_LEFS),-lef $(lef)) -rc $(ASAP7_DIR)/setRC.tcl \
   -dont_use '$(ASAP7_DONT_USE)' -sdc $(SYNTH_SDC) -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) \
   -reset $(SYNTH_RESET) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -paths $(SYNTH_PATHS) \
-  $(addprefix -unit ,$(SYNTH_UNITS)) $(addprefix -param ,$(SYNTH_PARAMS))
+  $(addprefix -unit ,$(SYNTH_UNITS)) $(addprefix -param ,$(SYNTH_PARAMS)) \
+  $(addprefix -blackbox ,$(SYNTH_BLACKBOXES))
 
 # Summary lines of a synthesis log
 synth_notes_re := \[(FLOW-040|FLOW-042|PROOF-001)\]
+
+include tools/layout.mk
