@@ -735,7 +735,7 @@ The following are not checked at gate level:
 
 ``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
 
-Both runs below used the netlist of ``make synth`` with the default settings (844,240 cells, 16 macros), in which every module is kept and logic is optimized across the borders.
+The first two runs below used a netlist of ``make synth`` (844,240 cells, 16 macros) in which every module was kept and logic was optimized across the borders. The last two used the netlist of the current ``make synth`` (876,619 cells, 16 macros), which keeps the ports of every unit.
 
 .. list-table::
    :header-rows: 1
@@ -750,3 +750,9 @@ Both runs below used the netlist of ``make synth`` with the default settings (84
    * - ``make gatereset`` (2,025 cycles)
      - passed
      - 27 s
+   * - ``make gatesim``, current netlist
+     - passed
+     - 84 s
+   * - ``make gatereset``, current netlist
+     - passed
+     - 9 s
