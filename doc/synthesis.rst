@@ -752,7 +752,7 @@ The first two runs below used a netlist of ``make synth`` (844,240 cells, 16 mac
      - 27 s
    * - ``make gatesim``, current netlist
      - passed
-     - 84 s
+     - 82 s
    * - ``make gatereset``, current netlist
      - passed
      - 9 s
