@@ -1766,6 +1766,7 @@ package bhr_model_pkg;
       int discards = 0;
       bit ready = head_ready();
       bit pass_ends = pass_active && cycle == pass_last;
+      bit pass_now = in_pass(cycle);
 
       // Count the sector-owned dirty entries that the pass discards
       if (pass_ends) discards = bank.sector_dirty_count();
@@ -1827,8 +1828,9 @@ package bhr_model_pkg;
         if (pass_last == cycle) pass_active = 0;
       end
 
-      // A bank access becomes pending after its first selected cycle outside a pass
-      if (bank_open && !bank_armed && !in_pass(cycle)) begin
+      // A bank access becomes pending after its first selected cycle outside a pass. The pass
+      // may have ended above, so its last cycle is judged from the start of the cycle.
+      if (bank_open && !bank_armed && !pass_now) begin
         bank_armed = 1;
         bank_pending_from = cycle + 1;
         bank_flight_seen = in_flight(cycle + 1);
