@@ -46,3 +46,9 @@ TESTS += \
   erasure_burst_bank:tb_top:+TEST=erasure_burst_bank,+SEED=53 \
   stats_random:tb_top:+TEST=stats_random,+SEED=54,+SECTORS=6 \
   status_queue_full:tb_top:+TEST=status_queue_full,+SEED=55
+
+# All-features regression
+TESTS += \
+  regress_a:tb_top:+TEST=regress,+SEED=71 \
+  regress_b:tb_top:+TEST=regress,+SEED=72,+RESETS=1 \
+  regress_c:tb_top:+TEST=regress,+SEED=73

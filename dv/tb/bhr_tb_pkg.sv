@@ -3428,6 +3428,7 @@ package bhr_tb_pkg;
 
   // Adaptation and statistics tests
   `include "bhr_tb_adapt_tests.svh"
+  `include "bhr_tb_regress_tests.svh"
 
   // Test names
   class bhr_test_factory;
@@ -3537,7 +3538,7 @@ package bhr_tb_pkg;
           bhr_test_bank_conversion_rails test = new();
           return test;
         end
-        default: return create_adapt_test(name);
+        default: return create_regress_test(name);
       endcase
     endfunction
   endclass
