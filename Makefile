@@ -64,8 +64,8 @@ SIM_DIR := $(BUILD)/sim/$(SIM)$(if $(COVERAGE),-coverage)
 TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
-.PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test coverage formal \
-  mutants study accuracy adaptation synth pnr versions clean FORCE
+.PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test regress \
+  coverage formal mutants study accuracy adaptation synth pnr versions clean FORCE
 
 help:
 	@echo "Targets:"
@@ -73,6 +73,7 @@ help:
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
+	@echo "  regress     the all-features regression on SEEDS seeds from REGRESS_FIRST_SEED"
 	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
 	@echo "  formal      the proofs of formal/*.sby, then their harnesses in the simulator"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
@@ -146,9 +147,19 @@ $(foreach test,$(ALL_TESTS),$(eval $(call test_rule,$(call test_name,$(test)),$(
   test_top,$(test)),$(call test_args,$(test)))))
 
 # Summary of the listed results
+# Arguments: test names, known issues. A known issue is reported on its own line and is counted
+# in neither total, so its failure does not fail the run.
 summarize = pass=0; fail=0; \
   for name in $(1); do \
     result=$$(head -n 1 $(TEST_DIR)/$$name.result 2>/dev/null || echo "no result"); \
+    case " $(2) " in \
+      *" $$name "*) \
+        case "$$result" in \
+          passed*) echo "known issue: $$name passed, take it off the list" ;; \
+          *) echo "known issue: $$name failed" ;; \
+        esac; \
+        continue ;; \
+    esac; \
     case "$$result" in \
       passed*) pass=$$((pass + 1)) ;; \
       *) fail=$$((fail + 1)); echo "failed: $$name ($$result)" ;; \
@@ -168,7 +179,7 @@ else
 	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_NAMES)))
 	@$(MAKE) --no-print-directory -j$(JOBS) \
 	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TEST_NAMES)))
-	@$(call summarize,$(TEST_NAMES))
+	@$(call summarize,$(TEST_NAMES),$(KNOWN_ISSUE_TESTS))
 endif
 
 test-%: $(RTL_LIST)
@@ -176,6 +187,24 @@ test-%: $(RTL_LIST)
 	@rm -f $(TEST_DIR)/$*.result
 	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
 	@$(call summarize,$*)
+
+# Regression seeds outside CI
+# Each run is the regress test on its own seed, which also sets the random start state.
+SEEDS ?= 10
+REGRESS_FIRST_SEED ?= 1001
+REGRESS_SEED_LIST = $(shell seq $(REGRESS_FIRST_SEED) $$(( $(REGRESS_FIRST_SEED) + $(SEEDS) - 1 )))
+REGRESS_NAMES = $(addprefix regress_seed,$(REGRESS_SEED_LIST))
+ifneq ($(filter regress,$(MAKECMDGOALS))$(REGRESS_RUN),)
+$(foreach seed,$(REGRESS_SEED_LIST),$(eval $(let SEED,$(seed),$(call \
+  test_rule,regress_seed$(seed),tb_top,+TEST=regress +SEED=$(seed)))))
+endif
+
+regress: $(RTL_LIST)
+	@echo "Running the regression on $(SEEDS) seeds from $(REGRESS_FIRST_SEED) ($(SIM), $(JOBS) jobs)"
+	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(REGRESS_NAMES)))
+	@$(MAKE) --no-print-directory -j$(JOBS) REGRESS_RUN=1 \
+	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(REGRESS_NAMES)))
+	@$(call summarize,$(REGRESS_NAMES))
 
 # Coverage
 # Every test runs, and the figures are written even when one fails, but the target then fails.

@@ -52,3 +52,7 @@ TESTS += \
   regress_a:tb_top:+TEST=regress,+SEED=71 \
   regress_b:tb_top:+TEST=regress,+SEED=72,+RESETS=1 \
   regress_c:tb_top:+TEST=regress,+SEED=73
+
+# Tests that fail on a known fault of the design. make test runs and reports them, but their
+# outcome does not count in its totals.
+KNOWN_ISSUE_TESTS :=
