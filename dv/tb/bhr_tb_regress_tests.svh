@@ -232,17 +232,17 @@ class bhr_test_regress extends bhr_test_stats_random;
     return env.prng.range(256, 1023);
   endfunction
 
-  task stall_scheduler(bit long_first);
-    bit long_one = long_first;
+  // Make every stall a long one until the monitor has seen one
+  task stall_scheduler();
     traffic_running++;
     while (!traffic_stop) begin
+      bit long_one = env.coverage.stalls_by_length[4] + env.coverage.stalls_by_length[5] == 0;
       int target = env.scoreboard.beats_out + env.prng.range(WIN_BEATS, 4 * WIN_BEATS);
       if (env.prng.chance(80)) begin
         target = target - target % WIN_BEATS + env.prng.range(1, WIN_BEATS - 2);
       end
       env.sink.stall_cycles = stall_length(long_one);
       env.sink.stall_after_beats = target;
-      long_one = 0;
       while (env.sink.stall_after_beats >= 0 && !traffic_stop) @(negedge vif.clk_i);
       while (env.sink.stall_left > 0) @(negedge vif.clk_i);
       repeat (env.prng.range(50, 2000)) if (!traffic_stop) @(negedge vif.clk_i);
@@ -273,7 +273,7 @@ class bhr_test_regress extends bhr_test_stats_random;
       end
       if (choice < 25 || (index == 0 && plan.beats > 200)) begin
         // Early, while the sector is still in the block, sometimes filling the queue behind it
-        await_transfers(plan, env.prng.range(0, plan.beats / 4), generation);
+        await_transfers(plan, env.prng.range(1, plan.beats / 4 + 1), generation);
         env.status.push(plan.tag, pass, 0);
         note("statuses sent before their sector ended");
         if (plan.beats > 200 && env.prng.chance(index == 0 ? 100 : 30)) begin
@@ -370,7 +370,7 @@ class bhr_test_regress extends bhr_test_stats_random;
     decoder_done = 0;
     fork
       regress_traffic();
-      stall_scheduler(number == 0);
+      stall_scheduler();
       decoder(plans, all_fail);
     join_none
     foreach (plans[index]) send(plans[index]);
