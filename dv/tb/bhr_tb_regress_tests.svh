@@ -208,7 +208,14 @@ class bhr_test_regress extends bhr_test_stats_random;
                     });
           reg_write(REG_INIT_VAR, 32'(env.prng.range(256 * 20, 256 * 400)));
         end
-        command(env.prng.chance(70) ? 32'h1 : 32'h9);
+        command(env.prng.chance(70) ? 32'h1 : 32'(env.prng.range(1, 7)) << 1 | 32'h1);
+
+        // Restart the pass while it runs
+        if (env.prng.chance(20)) begin
+          env.wait_cycles(env.prng.range(0, 120));
+          command(32'h1);
+          note("initialization passes written again within 120 cycles");
+        end
       end else if (choice < 72) begin
         reg_write(REG_ERROR, 32'(env.prng.range(0, 15)), random_strobe());
       end else if (choice < 73) begin
