@@ -313,6 +313,14 @@ class bhr_test_regress extends bhr_test_stats_random;
   // Reset once a given number of beats has left in this phase
   task reset_during(int beats_out);
     while (env.scoreboard.beats_out < beats_out && !env.source.idle()) @(negedge vif.clk_i);
+
+    // Sometimes reset during an initialization pass
+    if (env.prng.chance(30)) begin
+      bhr_apb_item init = env.apb.post(1, 16'(REG_CMD), 32'h1);
+      while (!init.done) @(negedge vif.clk_i);
+      env.wait_cycles(env.prng.range(0, 110));
+      note("resets during an initialization pass");
+    end
     $display("[%0d] reset in mid-traffic (%0d beats in, %0d out, %0d statuses queued)", env.cycle,
              env.scoreboard.beats_in, env.scoreboard.beats_out, env.status.queue.size());
     env.apply_reset(env.prng.range(1, 12));
@@ -430,7 +438,7 @@ class bhr_test_regress extends bhr_test_stats_random;
     int number = 0;
     attach_log();
     wait_init_done();
-    if (resets < 0) resets = env.prng.chance(40) ? 1 : 0;
+    if (resets < 0) resets = env.prng.chance(40) ? env.prng.range(1, 3) : 0;
     $display("[%0d] regression: %0d sectors, %0d of full length, %0d resets", env.cycle, sectors,
              full_sectors, resets);
     while (full_at.size() < full_sectors && full_at.size() < sectors) begin
