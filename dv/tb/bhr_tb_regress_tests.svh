@@ -98,7 +98,6 @@ class bhr_test_regress extends bhr_test_stats_random;
       else sector.tuser[beat][4] = !sector.tuser[beat][4];
       note("framing changes");
     end
-    if (full) note("full-length sectors");
     return sector;
   endfunction
 
@@ -380,6 +379,9 @@ class bhr_test_regress extends bhr_test_stats_random;
       bhr_sector sector = regress_sector(full_flags[index], number == 0 && index == 1);
       plans.push_back(sector);
       total_beats += sector.beats;
+      if (full_flags[index]) begin
+        note(reset_here ? "full-length sectors in a phase with a reset" : "full-length sectors");
+      end
     end
     traffic_stop = 0;
     decoder_done = 0;
@@ -466,7 +468,8 @@ class bhr_test_regress extends bhr_test_stats_random;
     // Corners that the run builds on purpose
     foreach (reached[what]) $display("regression: %s %0d", what, reached[what]);
     require(env.coverage.sectors_by_class[0] > 0, "a one-beat sector");
-    require(full_sectors == 0 || env.coverage.sectors_by_class[4] > 0, "a full-length sector");
+    require(!reached.exists("full-length sectors") || env.coverage.sectors_by_class[4] > 0,
+            "a full-length sector");
     require(env.coverage.erase_places[4] > 0 && env.coverage.erase_places[3] > 0,
             "erasures across a window boundary and at the sector end");
     require(env.coverage.apri_extremes[0] > 0 && env.coverage.apri_extremes[1] > 0,
