@@ -89,7 +89,8 @@ class bhr_test_regress extends bhr_test_stats_random;
     if (training && env.prng.chance(10)) begin
       for (int count = 0; count < 20; count++) begin
         int beat = env.prng.range(0, sector.beats - 1);
-        sector.tuser[beat][2+env.prng.range(0, 1)] ^= 1'b1;
+        int lane = env.prng.range(0, 1);
+        sector.tuser[beat][2+lane] = !sector.tuser[beat][2+lane];
       end
     end
     if (sector.beats > 8 && env.prng.chance(4)) begin
