@@ -86,6 +86,8 @@ Each entry passes ``+TEST`` (the test class) and ``+SEED`` (the seed of every ra
 
 A test prints each phase and, every ten sectors, the sectors, beats and mismatches so far. A mismatch is printed with the test, the seed, the cycle, the sector, the beat and the bits, and the expected and seen values. The first 20 are printed and the rest are counted. The last lines give a summary, the cover counts, the candidate records checked and the verdict.
 
+A test that fails on a known fault of the design stays in the suite and is named in ``KNOWN_ISSUE_TESTS`` of ``dv/tests.mk`` until the fault is fixed. ``make test`` still runs it and prints ``known issue: NAME failed``, or ``known issue: NAME passed, take it off the list`` once it passes. Its outcome is left out of the closing line ``N passed, M failed`` and does not fail the target. ``make test-NAME`` reports such a test like any other.
+
 Writing a test
 ~~~~~~~~~~~~~~
 
@@ -561,6 +563,54 @@ The tests share a base class (``bhr_adapt_test`` in ``dv/tb/bhr_tb_adapt_tests.s
      - full status queue, a status accepted as its sector ends
 
 The tests run on seeds 41 to 55 in ``dv/tests.mk``. ``decoder_latency_statuses`` takes ``+SECTORS`` for its number of sectors and ``stats_random`` for the sectors of each batch.
+
+All-features regression
+-----------------------
+
+The ``regress`` test turns every feature of the block on at once and runs at least 100 sectors on each seed. It sends them in phases of 6 to 14 sectors. Each phase draws new controls and divergence limits, then sends its sectors while a decoder returns statuses, a second thread makes APB traffic and a third schedules output stalls. The phase ends at a quiet point, where the test reads ``STATUS``, ``ERROR``, both windows of every entry with its entry state, and every counter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stimulus
+     - Drawn as
+   * - Sector length
+     - 12% up to 31 beats, 63% up to 1,000 beats and 25% up to 4,000 beats, through the length kinds of the sector transaction. ``+FULL`` sectors (3 by default) of 40,960 bits are placed at random, and the second sector of the first phase has one beat.
+   * - Sector kind
+     - Training or decision-directed with equal odds. The tag comes from a pool of one to three tags drawn for the phase, so tags are reused while their statuses are queued. One sector in 25 of over eight beats changes its tag or training flag in a later beat.
+   * - Erasures and clipping
+     - The erasure kind of the sector transaction, plus a burst of 2 to 600 bits across a window boundary in 20% of the sectors, a 512-bit burst across a window boundary in every full-length sector, and a burst of 1 to 200 bits over the sector end in 10%. Up to 30% of the samples sit at a rail, with ``CTRL.CLIP_ERASE`` drawn per phase and changed during sectors.
+   * - Known bits and a-priori LLRs
+     - Known bits equal the data, except in 10% of the training sectors, where up to 20 of them are flipped. 12% of the sectors carry only a-priori LLRs of -32 and +31, and a quarter of the phases set ``SA`` to 0 or 4,095 with ``SO`` at 255.
+   * - Decoder statuses
+     - One status per sector in sector order. 8% of the sectors get none. 17% get it while the sector is still in the block (always the first sector of a phase when it has over 200 beats). When the sector has over 200 beats, five more statuses follow 30% of the time (always for that first sector), which fills the queue. 25% get it after the next sector's first 1 to 400 transfers, a fail three times in four. The rest get it 0 to 4,000 cycles after their last beat. A status passes with odds of 65%, and 10% are sent twice. One phase in five returns only fails.
+   * - Output stalls
+     - ``m_axis_tready_i`` high 40% to 100% of the time, drawn per phase, and in half of the phases a stall of 1 to 3,000 cycles that starts with odds of one in 1,000 each cycle. On top of that, a stall starts 32 to 128 beats after the previous one, mid-window in 80% of the cases, and lasts 1 cycle (24%), 2 to 15 (25%), 16 to 255 (25%), 256 to 1,023 (20%) or 1,024 to 6,000 cycles (6%, and every stall until the monitor has seen one of over 1,024 cycles).
+   * - APB traffic
+     - Busy 20% to 90% of the time, drawn per phase: shadow field writes with random strobes, reads of both windows, entry states, registers and counters, ``ADAPT_CTRL`` writes (K from 0 to 15, mostly 6 to 12, threshold 0 to 40, margin 0 to 63), ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL``, ``INIT_DELTA``, ``CTRL``, ``LLR_SCALE`` and ``QUALITY_CTRL`` writes, ``CMD.FW_COMMIT`` and ``CMD.FW_DISCARD``, ``ERROR`` clears and accesses that end in an error. Each phase also issues up to two ``CMD.CLEAR_STATS`` and, in 40% of the phases, a ``CMD.INIT``. It is sometimes written together with other command bits, sometimes after a new target and variance, and sometimes again within 120 cycles, which restarts the pass.
+   * - Reset
+     - Resets in mid-traffic, one in each phase that holds one of ``+RESETS`` randomly chosen sectors, 30% of them during an initialization pass. Without the plusarg, 40% of the seeds get one to three resets.
+
+Every check of `Checks`_ applies, so every output beat, candidate record and APB read is compared with the model. At the quiet point of a phase without a reset, the test also checks these rules, computed from the sector records and not from the model's counters:
+
+* ``SECTOR_COUNT``, ``ERASED_COUNT`` and ``CLIP_COUNT`` equal the traffic since the last ``CMD.CLEAR_STATS``, and the update and skip counters add up to the candidates that the eligibility rule chooses (as in ``stats_random``). The controls of each sector are the ones the model captured at its first output transfer.
+* The quality registers hold the figures of the phase's last sector.
+* In a phase that returns only fails and issues no ``CMD.FW_COMMIT`` and no ``CMD.INIT``, the active window and every select bit read at its end equal those read at its start.
+
+At the end the test requires a one-beat sector, a full-length sector (unless each one was sent in a phase with a reset, which may cut it), erasures across a window boundary and at the sector end, both a-priori extremes, a stall of over 1,024 cycles, a full status queue, a fail after the next sector began, and the reset when one was asked for. It prints a count of each stimulus it reached.
+
+Seeds and run time
+~~~~~~~~~~~~~~~~~~
+
+``make test`` runs the test on seeds 71, 72 and 73 (``regress_a``, ``regress_b`` with ``+RESETS=1``, ``regress_c``). Outside CI, ``make regress SEEDS=N`` runs it on N other seeds, from ``REGRESS_FIRST_SEED`` (1001 by default) upwards, ``JOBS`` at a time, and closes with ``N passed, M failed``. The seed sets both ``+SEED`` and the random start state of the design. To repeat a failure of seed S, run ``make regress SEEDS=1 REGRESS_FIRST_SEED=S``. A seed that finds a fault becomes an entry of its own in ``dv/tests.mk`` and stays in ``KNOWN_ISSUE_TESTS`` until the fault is fixed.
+
+A seed of 100 sectors with three of full length sends about 100,000 to 130,000 beats over 390,000 to 540,000 cycles. In the team simulator it takes 40 to 80 s of processor time (``time make test-regress_a``), and 56 s to 224 s of wall time on a shared eight-core machine, so the three CI seeds add about four minutes of processor time to ``make test``. The watchdog is set to 400,000 cycles plus 4,000 a sector and 30,000 a full-length sector. ``+SECTORS``, ``+FULL`` and ``+RESETS`` change the size of a run, for example ``+SECTORS=300,+FULL=10`` for a deeper one.
+
+What it leaves to other tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The regression does not send over-length sectors, measure throughput or latency, aim an access at the first cycle after reset, aim a clear or a bank access at an exact event cycle, or reach a saturated counter or the 2^20-bit limit of the quality figures. The tests of the tables above do. Its counter rules are skipped in a phase with a reset, and they take each sector's controls from the model. Sectors between 4,000 beats and full length are not drawn. Shadow writes of arbitrary field values can leave a phase with few decision-directed candidates.
 
 Adaptation measurement
 ----------------------

@@ -51,6 +51,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make lint` | Verilator `-Wall`, slang, the Verible format check and the register header check |
 | `make elab` | Synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | Every test of `dv/tests.mk` and `dv/unit.mk` |
+| `make regress` | The all-features random regression on `SEEDS` seeds outside CI |
 | `make accuracy` | Ten 40,960-bit channel sectors and erasure bursts through the RTL, checked against the double-precision detector |
 | `make adaptation` | Four training sectors through the RTL from a pattern-independent bank, the learned bank against one shared predictor set and against a double-precision RLS fed the same updates |
 | `make coverage` | The tests under Verilator, with line and branch coverage per design file |
