@@ -47,6 +47,10 @@ TESTS += \
   stats_random:tb_top:+TEST=stats_random,+SEED=54,+SECTORS=6 \
   status_queue_full:tb_top:+TEST=status_queue_full,+SEED=55
 
+# Cover point tests
+TESTS += \
+  buffers_ahead:tb_top:+TEST=buffers_ahead,+SEED=81
+
 # All-features regression
 TESTS += \
   regress_a:tb_top:+TEST=regress,+SEED=71 \

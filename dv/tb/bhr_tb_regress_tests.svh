@@ -491,6 +491,6 @@ function automatic bhr_test create_regress_test(string name);
       bhr_test_regress test = new();
       return test;
     end
-    default: return create_adapt_test(name);
+    default: return create_cover_test(name);
   endcase
 endfunction
