@@ -580,7 +580,7 @@ Seeds and run time
 
 ``make test`` runs the test on seeds 71, 72 and 73 (``regress_a``, ``regress_b`` with ``+RESETS=1``, ``regress_c``). Outside CI, ``make regress SEEDS=N`` runs it on N other seeds, from ``REGRESS_FIRST_SEED`` (1001 by default) upwards, ``JOBS`` at a time, and closes with ``N passed, M failed``. The seed sets both ``+SEED`` and the random start state of the design. To repeat a failure of seed S, run ``make regress SEEDS=1 REGRESS_FIRST_SEED=S``. A seed that finds a fault becomes an entry of its own in ``dv/tests.mk`` and stays in ``KNOWN_ISSUE_TESTS`` until the fault is fixed.
 
-A seed of 100 sectors with three of full length sends about 95,000 to 130,000 beats over 390,000 to 570,000 cycles. In the team simulator it takes 40 to 80 s of processor time (``time make test-regress_a``), and 56 s to 224 s of wall time on a shared eight-core machine, so the three CI seeds add about four minutes of processor time to ``make test``. The watchdog is set to 400,000 cycles plus 4,000 a sector and 30,000 a full-length sector. Under Verilator the test builds without an error, but a run of seed 71 from a build without optimization had not finished after 14 minutes of processor time, so the share of the three seeds in ``make coverage`` is not yet measured. ``+SECTORS``, ``+FULL`` and ``+RESETS`` change the size of a run, for example ``+SECTORS=300,+FULL=10`` for a deeper one.
+A seed of 100 sectors with three of full length sends about 95,000 to 130,000 beats over 390,000 to 570,000 cycles. In the team simulator it takes 40 to 80 s of processor time (``time make test-regress_a``), and 56 s to 224 s of wall time on a shared eight-core machine, so the three CI seeds add about four minutes of processor time to ``make test``. The watchdog is set to 400,000 cycles plus 4,000 a sector and 30,000 a full-length sector. Under Verilator, seed 71 passes in 1,052 s of processor time from a build without C++ optimization (-O0). The optimized build of ``make coverage`` was not timed, so the share of the three seeds in it is not yet measured. ``+SECTORS``, ``+FULL`` and ``+RESETS`` change the size of a run, for example ``+SECTORS=300,+FULL=10`` for a deeper one.
 
 What it leaves to other tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
