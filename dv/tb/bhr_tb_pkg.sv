@@ -3430,6 +3430,7 @@ package bhr_tb_pkg;
   `include "bhr_tb_adapt_tests.svh"
   `include "bhr_tb_cover_tests.svh"
   `include "bhr_tb_probe_tests.svh"
+  `include "bhr_tb_regress_tests.svh"
 
   // Test names
   class bhr_test_factory;
@@ -3543,6 +3544,7 @@ package bhr_tb_pkg;
           bhr_test test = create_adapt_test(name);
           if (test == null) test = create_cover_test(name);
           if (test == null) test = create_probe_test(name);
+          if (test == null) test = create_regress_test(name);
           return test;
         end
       endcase
