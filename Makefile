@@ -65,7 +65,8 @@ TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test coverage formal \
-  mutants study accuracy adaptation synth pnr versions clean FORCE
+  formal-full formal-proofs formal-proofs-full formal-sim \
+  mutants study accuracy accuracy-long adaptation synth pnr versions clean FORCE
 
 help:
 	@echo "Targets:"
@@ -74,10 +75,12 @@ help:
 	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  coverage    the tests under Verilator, with line and branch figures per design file"
-	@echo "  formal      the proofs of formal/*.sby, then their harnesses in the simulator"
+	@echo "  formal      the proofs of formal/*.sby but those named *_full, then their harnesses"
+	@echo "  formal-full every proof of formal/*.sby, then the harnesses (not in CI)"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
+	@echo "  accuracy-long  the accuracy figures on 40 sectors of other seeds (not in CI)"
 	@echo "  adaptation  adaptation figures of the RTL (ADAPTATION_ARGS)"
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
@@ -219,6 +222,15 @@ accuracy: $(RTL_LIST)
 	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ACCURACY_ARGS) -- \
 	  $(call sim_run_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f,@PLUSARGS@)
 
+# Accuracy on 40 sectors of their own seeds (3100 to 3139), outside CI
+# The simulation of 44 sectors takes several times the test limit, so it gets its own.
+ACCURACY_LONG_ARGS ?= --sectors 40 --seed 3100
+ACCURACY_LONG_TIMEOUT ?= 5400
+accuracy-long: $(RTL_LIST)
+	@$(MAKE) --no-print-directory accuracy ACC_DIR=$(BUILD)/accuracy-long \
+	  ACC_SIM_DIR=$(BUILD)/acc_long_sim TEST_TIMEOUT=$(ACCURACY_LONG_TIMEOUT) \
+	  ACCURACY_ARGS="--name accuracy-long $(ACCURACY_LONG_ARGS) $(ACCURACY_ARGS)"
+
 # Adaptation figures of the RTL
 ADAPT_DIR := $(BUILD)/adaptation
 ADAPT_SIM_DIR := $(BUILD)/adapt_sim
@@ -249,10 +261,13 @@ FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \
 FORMAL_TEST_NAMES := $(foreach test,$(FORMAL_TESTS),$(call test_name,$(test)))
 
 formal: formal-proofs formal-sim
+formal-full: formal-proofs-full formal-sim
 
-formal-proofs:
+# Tasks named *_full are left out of CI
+formal-proofs formal-proofs-full:
 	@if [ -z "$(FORMAL_SBY)" ]; then echo "No .sby file in formal/"; exit 1; fi
-	@SBY=$(SBY) formal/run_proofs.sh $(FORMAL_DIR)/proofs $(FORMAL_JOBS) $(FORMAL_SBY)
+	@SBY=$(SBY) formal/run_proofs.sh $(FORMAL_DIR)/proofs $(FORMAL_JOBS) \
+	  $(if $(filter formal-proofs-full,$@),full,ci) $(FORMAL_SBY)
 
 define formal_sim_rule
 $(FORMAL_SIM_DIR)/$(1).result: $(RTL_LIST) FORCE

@@ -2,14 +2,16 @@
 # Run formal proof tasks
 
 set -u
-if [ $# -lt 3 ]; then
-  echo "usage: run_proofs.sh OUT_DIR JOBS FILE.sby..." >&2
+if [ $# -lt 4 ] || { [ "$3" != ci ] && [ "$3" != full ]; }; then
+  echo "usage: run_proofs.sh OUT_DIR JOBS ci|full FILE.sby..." >&2
   exit 2
 fi
 
+# Tasks named *_full run only in the full set, every other task in both
 out_dir=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=$2
-shift 2
+set_name=$3
+shift 3
 sby=${SBY:-sby}
 
 if ! command -v "$sby" > /dev/null; then
@@ -42,6 +44,7 @@ export out_dir sby
 
 # List every task of every file
 list=()
+skipped=()
 for file in "$@"; do
   if [ ! -f "$file" ]; then
     echo "FAIL  $file not found"
@@ -53,12 +56,23 @@ for file in "$@"; do
     exit 1
   fi
   for task in $tasks; do
-    list+=("$file" "$task")
     rm -f "$out_dir/$(basename "$file" .sby)_$task.result"
+    if [ "$set_name" = ci ] && [[ $task == *_full ]]; then
+      skipped+=("$(basename "$file" .sby)_$task")
+      continue
+    fi
+    list+=("$file" "$task")
   done
 done
 
-echo "Running $(( ${#list[@]} / 2 )) proof tasks, $jobs at a time, logs in $out_dir"
+if [ ${#skipped[@]} -gt 0 ]; then
+  echo "Left to make formal-full: ${skipped[*]}"
+fi
+if [ ${#list[@]} -eq 0 ]; then
+  echo "FAIL  no proof task to run"
+  exit 1
+fi
+echo "Running $(( ${#list[@]} / 2 )) proof tasks ($set_name set), $jobs at a time, logs in $out_dir"
 printf '%s\n' "${list[@]}" | xargs -d '\n' -n 2 -P "$jobs" bash -c 'run_task "$1" "$2"' _
 
 # Count the verdicts

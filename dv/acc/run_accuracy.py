@@ -18,7 +18,7 @@ sys.path.insert(0, PY_DIR)
 
 import detector  # noqa: E402
 
-NAME = "make accuracy"
+NAME = "accuracy"
 PLUSARGS_TOKEN = "@PLUSARGS@"
 MIN_SECTORS = 10
 FULL_SECTOR_BITS = 40960
@@ -26,7 +26,7 @@ WINDOW = 64
 
 
 def say(text):
-    print("%s: %s" % (NAME, text), flush=True)
+    print("make %s: %s" % (NAME, text), flush=True)
 
 
 def parse_args(argv):
@@ -39,6 +39,7 @@ def parse_args(argv):
     parser.add_argument("--sectors", type=int, default=MIN_SECTORS)
     parser.add_argument("--bits", type=int, default=FULL_SECTOR_BITS)
     parser.add_argument("--burst", type=int, default=512, help="erasure burst length")
+    parser.add_argument("--name", default=NAME, help="target named in the progress lines")
     parser.add_argument("command", nargs=argparse.REMAINDER,
                         help="-- then the simulator command, with %s where the plusargs go" % PLUSARGS_TOKEN)
     args = parser.parse_args(argv)
@@ -239,7 +240,9 @@ def report(args, figures, erasure, cases):
 
 
 def main(argv=None):
+    global NAME
     args = parse_args(argv)
+    NAME = args.name
     begin = time.time()
     os.makedirs(args.out, exist_ok=True)
     dump_dir = os.path.join(args.out, "dump")
