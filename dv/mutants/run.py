@@ -8,7 +8,7 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
@@ -124,37 +124,48 @@ def main():
 
     # Check that each test passes on the unchanged design
     tests = sorted({row["test"] for row in rows})
-    print(f"Baseline of {len(tests)} tests ({sim})")
+    print(f"Baseline of {len(tests)} tests ({sim}, {args.jobs} jobs)")
+    # Give each test its own folder, because tests of one testbench would share its build.
     baseline = WORK / "baseline"
     if baseline.exists():
         shutil.rmtree(baseline)
-    baseline.mkdir(parents=True)
-    shutil.copytree("rtl", baseline / "rtl")
-    for entry in SHARED:
-        os.symlink(os.path.relpath(Path(entry).resolve(), baseline), baseline / entry)
-    broken = []
     for test in tests:
-        outcome, seconds = run_test(baseline, test, sim, args.timeout)
-        print(f"  {test}: {'passes' if outcome == 'survived' else outcome} ({seconds:.0f} s)")
-        if outcome != "survived":
-            broken.append(test)
+        folder = baseline / test
+        folder.mkdir(parents=True)
+        shutil.copytree("rtl", folder / "rtl")
+        for entry in SHARED:
+            os.symlink(os.path.relpath(Path(entry).resolve(), folder), folder / entry)
+    broken = []
+    durations = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_test, baseline / test, test, sim, args.timeout): test
+                   for test in tests}
+        for future in as_completed(futures):
+            test = futures[future]
+            outcome, seconds = future.result()
+            durations[test] = seconds
+            print(f"  {test}: {'passes' if outcome == 'survived' else outcome} ({seconds:.0f} s)",
+                  flush=True)
+            if outcome != "survived":
+                broken.append(test)
     if broken:
-        print(f"Mutants not run: {' '.join(broken)} fail on the unchanged design")
+        print(f"Mutants not run: {' '.join(sorted(broken))} fail on the unchanged design")
         return 1
 
-    # Run the mutants
+    # Run the mutants, longest tests first so that the jobs end together
     print(f"Running {len(rows)} mutants with {args.jobs} jobs")
+    order = sorted(rows, key=lambda row: -durations[row["test"]])
     counts = {}
     unresolved = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutant, row, sim, args.timeout) for row in rows]
-        for future in futures:
+        futures = [pool.submit(mutant, row, sim, args.timeout) for row in order]
+        for future in as_completed(futures):
             row, outcome, seconds, number = future.result()
             waived = row["status"].startswith("waived:")
             moved = f" (now line {number})" if number and str(number) != row["line"] else ""
             label = outcome + (" (waived)" if outcome == "survived" and waived else "")
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {row['class']} "
-                  f"{row['test']}: {label} ({seconds:.0f} s)")
+                  f"{row['test']}: {label} ({seconds:.0f} s)", flush=True)
             counts[label] = counts.get(label, 0) + 1
             if outcome != "killed" and not (outcome == "survived" and waived):
                 unresolved.append(row["id"])
@@ -162,7 +173,7 @@ def main():
     summary = ", ".join(f"{count} {label}" for label, count in sorted(counts.items()))
     print(f"Mutants: {len(rows)} run, {summary}")
     if unresolved:
-        print(f"Not killed and not waived: {' '.join(unresolved)}")
+        print(f"Not killed and not waived: {' '.join(sorted(unresolved))}")
         return 1
     return 0
 
