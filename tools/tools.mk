@@ -44,8 +44,12 @@ sim_fail_re_poppy := ^(ERROR|FATAL):
 
 VERILATOR_BUILD_JOBS ?= $(TOOL_THREADS)
 VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS)
+# Compile the generated C++ at -O1, not the default -Os. The top-level testbench's model is about
+# 170 MB of C++ with coverage, which takes over 20 CPU minutes at -Os.
+VERILATOR_CXX_OPT ?= -O1
 sim_build_verilator = $(VERILATOR) --binary --timing --assert --x-initial unique \
   --x-assign unique -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VERILATOR_BUILD_JOBS) \
+  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT)' \
   $(if $(COVERAGE),$(VERILATOR_COVERAGE_FLAGS)) --Mdir $(2) -o simv --top-module $(1) \
   $(DESIGN_SOURCES) -f $(3)
 sim_run_verilator = $(2)/simv +verilator+rand+reset+2 +verilator+seed+$(SEED) \
