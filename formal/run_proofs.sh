@@ -27,7 +27,7 @@ run_task() {
   work="$out_dir/$name"
   log="$out_dir/$name.log"
   start=$(date +%s)
-  (cd "$(dirname "$file")" && TMPDIR=/tmp timeout --kill-after=10 1200 \
+  (cd "$(dirname "$file")" && TMPDIR=/tmp timeout --kill-after=10 "$wall_limit" \
     "$sby" -f -d "$work" "$(basename "$file")" "$task") > "$log" 2>&1
   elapsed=$(( $(date +%s) - start ))
   verdict=$(head -n 1 "$work/status" 2>/dev/null | cut -d ' ' -f 1)
@@ -40,7 +40,14 @@ run_task() {
   fi
 }
 export -f run_task
-export out_dir sby
+
+# Stop a task that outlives its own time limit, which the full set may raise past an hour
+if [ "$set_name" = full ]; then
+  wall_limit=14400
+else
+  wall_limit=1200
+fi
+export out_dir sby wall_limit
 
 # List every task of every file
 list=()
