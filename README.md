@@ -44,7 +44,7 @@ bihamr-DDNP is a soft-output, data-dependent noise-predictive detector for a har
 
 ## Running
 
-The test command is `make test`. It builds the testbenches and runs every top-level and unit test on fixed seeds from a random initial state, and closes with a line `N passed, M failed`. `.ci/run` runs `make lint`, `make elab`, `make test`, `make accuracy`, `make adaptation`, `make coverage`, `make formal` and `make mutants`.
+The test command is `make test`. It builds the testbenches and runs every top-level and unit test on fixed seeds from a random initial state, and closes with a line `N passed, M failed`.
 
 | Target | What it does |
 | --- | --- |
@@ -52,12 +52,59 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make elab` | Synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | Every test of `dv/tests.mk` and `dv/unit.mk` |
 | `make accuracy` | Ten 40,960-bit channel sectors and erasure bursts through the RTL, checked against the double-precision detector |
+| `make accuracy-long` | The same measurement on 40 sectors of other seeds (not in CI) |
 | `make adaptation` | Four training sectors through the RTL from a pattern-independent bank, the learned bank against one shared predictor set and against a double-precision RLS fed the same updates |
 | `make coverage` | The tests under Verilator, with line and branch coverage per design file |
-| `make formal` | Formal proofs of the recursion engine, the merge, the adaptation issue check and the bank's status rules, then their harnesses in the simulator |
+| `make formal` | Formal proofs of the recursion engine, the merge, the adaptation issue check and the bank's status rules, except the tasks named `*_full`, then their harnesses in the simulator |
+| `make formal-full` | Every proof task, the `*_full` tasks included, then the harnesses (not in CI) |
 | `make mutants` | The mutant table `dv/mutants/table.tsv` |
 | `make study` | The fixed-point study (not in CI) |
 | `make synth` | Synthesis of the whole design on ASAP7 at the slow corner (not in CI) |
+
+### Continuous integration
+
+`.ci/run` installs the Debian packages that the checks use and runs `make versions`, `make elab`, `make lint`, `make accuracy`, `make adaptation`, `make test`, `make coverage`, `make formal` and `make mutants`, each also after a failure. Lint runs in the background during the accuracy and adaptation runs, because each of the three keeps one core busy. The other steps take their job counts from the number of cores (`JOBS`). Each step prints its wall time, and the run closes with a table of the times, the failed steps and the test count.
+
+The table below gives the depth of each check in CI and where its full form runs.
+
+| Check | In CI | Outside CI |
+| --- | --- | --- |
+| Tests | Every test of `dv/tests.mk` and `dv/unit.mk` at the length listed there, seed 1 | The same tests on other seeds with `SEED` |
+| Accuracy | Ten sectors, channel seeds 3000 to 3009 | `make accuracy-long`, 40 sectors, seeds 3100 to 3139 |
+| Formal | Every task except those named `*_full`, then the harnesses at 200,000 cycles | `make formal-full`, every task |
+| Mutants | Every row of the table against its test | The same |
+| Coverage | Every test | The same |
+
+To measure CI on two cores, start it from a fresh clone with an empty home folder:
+
+```
+env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
+```
+
+The times below were taken on two cores of an eight-core machine whose other six cores and most of its memory were in use by other jobs. The first column is each step run alone with `make` before the changes listed under it, the second is the step inside one run of `.ci/run` on this release. During that run the machine's memory was exhausted for about ten minutes, which slowed the lint, accuracy and adaptation steps many times over, so their times alone are the better guide.
+
+| Step | Alone, before (s) | In `.ci/run` (s) |
+| --- | --- | --- |
+| `make versions`, `make elab` | 2 | 3 |
+| `make lint` | 82 | 937 (in the background, memory exhausted) |
+| `make accuracy` | 70 | 93 |
+| `make adaptation` | 28 | 844 (memory exhausted) |
+| `make test` | 423 | 373 |
+| `make coverage` | stopped after 1,663, inside the compile of `tb_top` | 2,099 (1,321 of them until `tb_top` was built) |
+| `make formal` | not run alone | not yet measured |
+| `make mutants` | 435 (124 of them the baseline) | not yet measured |
+| Whole run | | 3,463 up to the start of `make formal` |
+
+These changes were made to bring the run within an hour on two cores:
+
+- The simulator's coverage build compiles the generated C++ at `-O1` instead of `-Os`. The model of `tb_top` holds about 330 MB of C++, 318 MB of it in `bhr_bmu`, whose 32 pattern units are inlined, and each of its two largest compile units took over 10 CPU minutes at `-Os` against about 8 at `-O1`. The coverage step is still the longest, and not inlining `bhr_bmu_pattern` in the simulator would cut it further.
+- Lint runs beside the accuracy and adaptation steps.
+- The mutant flow runs its baseline tests in parallel, each in its own copy, and starts the mutants of the longest tests first.
+- Proof tasks named `*_full` are left to `make formal-full`.
+
+The run does not yet meet an hour on two cores. It reached `make formal` after 58 minutes, and the coverage step alone took 35 of them.
+
+Nothing else was shortened. Every test runs at its listed length, every mutant row runs against its test, and every proof task without the `_full` suffix runs in CI. The team simulator keeps no compile cache with a random two-state start, and its batch mode refuses one, so each test still compiles its testbench (about 3 s).
 
 ## Measured results
 
@@ -73,6 +120,10 @@ Every figure below was measured on the RTL of this release by the make target na
 | RTL against the bit-exact NumPy model | equal | 0 differences in 573,440 bits | `make accuracy` |
 | 512-bit erasure burst: largest \|LLR\| inside | at most 1 | 0 (four bursts) | `make accuracy` |
 | 512-bit erasure burst: errors added beyond 16 bits | at most 2 | 0 | `make accuracy` |
+| Hard decisions differing from double-precision max-log-MAP, forty 40,960-bit sectors (seeds 3100 to 3139) at raw BER 1.0 x 10^-2 | at most 10^-4 | 5.2 x 10^-5 (86 of 1,638,400) | `make accuracy-long` |
+| LLRs within 1 LSB of double precision, forty sectors | at least 99% | 99.86% | `make accuracy-long` |
+| RTL against the bit-exact NumPy model, forty sectors and four bursts | equal | 0 differences in 1,802,240 bits | `make accuracy-long` |
+| 512-bit erasure burst, four bursts in sectors of seeds 3100 to 3103: largest \|LLR\| inside, errors added beyond 16 bits | at most 1, at most 2 | 0, 0 | `make accuracy-long` |
 | 512-bit erasure burst: committed bank | unchanged (see *Interface specification*, section *Erasures*) | bit-identical after a fail, and equal for two sectors differing only inside the burst | `make test` (`erasure_burst_bank`) |
 | Bit errors of the learned bank against one shared predictor set, four training sectors, ten test sectors | at least 25% fewer | 40.3% fewer (5,382 against 9,008 of 409,600) | `make adaptation` |
 | Learned taps against a double-precision RLS fed the same updates | within 0.05 | within 0.00087 | `make adaptation` |
