@@ -152,3 +152,4 @@ Each line is a missed target, a feature not yet built, or a weakness found durin
 - Two mutants are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
 - A mutation probe of every line of the BMU and lane (outside the table) was made on an earlier version of those units and left 38 of 276 building mutants alive, each judged equivalent by reasoning. It has not been repeated on the pipelined BMU and lane.
 - The commanded initialization pass holds input for 106 cycles, of which 40 drain the adaptation pipeline.
+- `.ci/run` takes more than an hour on two cores. In the measurement under *Running* it reached `make formal` after 58 minutes, 35 of them in `make coverage`, whose build of `tb_top` holds 32 inlined copies of the pattern unit in every BMU.
