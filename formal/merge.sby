@@ -1,5 +1,5 @@
 [tasks]
-full_bmc full bmc
+full_bmc_full full bmc
 window8_bmc window8 bmc
 window8_cover window8 cover
 
