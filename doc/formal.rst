@@ -27,7 +27,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - ``SEED``
      - Seed of the simulator runs
 
-Every task of the recursion engine and merge proofs stops after 900 seconds, every issue, candidate, bank and paced merge task after 290 seconds, and the paced merge task ``window4_bmc_full`` after 3600 seconds, and then fails. The limits were raised from 290 seconds because five backward-engine tasks and the full-size merge check ran past it on a loaded machine. ``make formal`` runs ``FORMAL_JOBS`` tasks at once (``JOBS`` by default). With two jobs the proofs take 15 to 19 minutes, depending on the load of the machine, the issue and bank proofs add about a minute, and the candidate proof and the paced merge task add about 1.5 minutes of task time (``prove`` 15 s, ``cover`` 24 s, ``window4_bmc`` 54 s, each measured alone on cores 2 to 7 of a loaded machine).
+Every task of the recursion engine and merge proofs stops after 900 seconds, every issue, candidate, bank and paced merge task after 290 seconds, and the paced merge task ``window4_bmc_full`` after 3600 seconds, and then fails. The limits were raised from 290 seconds because five backward-engine tasks and the full-size merge check ran past it on a loaded machine. ``make formal`` runs ``FORMAL_JOBS`` tasks at once (``JOBS`` by default). The README, section *Continuous integration*, gives its time on two cores.
 
 Recursion engine
 ----------------
@@ -73,14 +73,14 @@ The harness keeps a reference recursion two bits wider, which compares the two s
      - ``*_engine``
    * - ``PairBound_A``, ``Spread_A``
      - Every pair of states differs by no more than its pair bound, so the spread is at most 4(C + A) = 28 forward and 4C = 12 backward
-     - ``*_span1`` to ``*_span4_3``
+     - ``*_span1``, ``*_span2``, ``*_span3_0_full`` to ``*_span4_3_full``
    * - ``RelativeExact_A``
      - Every metric less the metric of state 0, as the LLR former forms it, equals the exact difference
      - ``*_relative``
 
 The pair bound follows from the paths the two states share. Forward, two states that agree above bit j - 1 share every path older than j steps, and each bit in which they differ adds one a-priori term, so they differ by at most jC plus A for each differing bit. Backward, two states that agree in their low 4 - j bits share every path longer than j steps, together with its a-priori terms, so they differ by at most jC. The a-priori term of the newest bit enters a backward compare, because the two branches into a backward state differ in that bit, but never the backward spread.
 
-Every task is an unbounded proof by k-induction (depth 1, depth 2 for ``*_engine``). Each task proves one group and takes as given only groups that other tasks prove without it: the compare group stands alone, the engine group stands on the compares, the pairs of span j stand on the compares and the span j - 1 pairs, and the relative metrics stand on the engine group and all pairs. The span-3 and span-4 pairs are split into two and four slices by their first state, to keep each task short. Every task runs once forward and once backward, and a cover task of depth 12 in each direction reaches both bounds.
+Every task is an unbounded proof by k-induction (depth 1, depth 2 for ``*_engine``). Each task proves one group and takes as given only groups that other tasks prove without it: the compare group stands alone, the engine group stands on the compares, the pairs of span j stand on the compares and the span j - 1 pairs, and the relative metrics stand on the engine group and all pairs. The span-3 and span-4 pairs are split into two and four slices by their first state, to keep each task short. Every task runs once forward and once backward, and a cover task of depth 12 in each direction reaches both bounds. The twelve span-3 and span-4 slices carry the suffix ``_full``, so CI leaves them to ``make formal-full``. In CI the relative task therefore stands on pairs of span 3 and 4 that only ``make formal-full`` proves.
 
 .. list-table:: Engine tasks, each forward and backward, times on a shared 8-core machine
    :header-rows: 1
@@ -102,11 +102,11 @@ Every task is an unbounded proof by k-induction (depth 1, depth 2 for ``*_engine
      - induction
      - 2, 23
      - 2, 51
-   * - ``span3_0``, ``span3_1``
+   * - ``span3_0_full``, ``span3_1_full``
      - induction
      - 33, 48
      - 56, 47
-   * - ``span4_0`` to ``span4_3``
+   * - ``span4_0_full`` to ``span4_3_full``
      - induction
      - 90 to 106
      - 103 to 187
@@ -207,11 +207,11 @@ The harness counts windows modulo 8 while the buffers wrap modulo 3, so these in
    * - Task
      - Depth, time
      - Reach
-   * - ``full_bmc``
-     - 68 cycles, 80 to 140 s
-     - Real size. First descriptors of both lanes, 64 writes, the bypass of bit 0 and the first beats out.
+   * - ``full_bmc_full``
+     - 68 cycles, 80 to 140 s before the harness took a watched lane, over 420 s after
+     - Real size. First descriptors of both lanes, 64 writes, the bypass of bit 0 and the first beats out. Run by ``make formal-full`` only.
    * - ``window8_bmc``
-     - 18 cycles, 80 to 130 s
+     - 18 cycles, 80 to 130 s before the harness took a watched lane, 316 s after
      - 8-bit windows. The first windows of both lanes out, every credit taken, the later windows written.
    * - ``window8_cover``
      - 18 cycles, 10 s
