@@ -57,7 +57,10 @@ module bhr_rls_pupdate
   logic signed [2:0][RLS_P_W-1:0] gain;
   logic signed [2:0][RLS_P_W-1:0] pi;
   logic [2:0][RLS_P_W-1:0] p_tree;
+  logic [FORGET_K_W-1:0] k_early;
   logic [FORGET_K_W-1:0] k_first;
+  logic [FORGET_K_MAX:FORGET_K_MIN] k_select_q;
+  logic [NextTreeW-1:0] next_round_q;
   logic [FORGET_K_W-1:0] k_next;
   logic [RLS_P_W-1:0] p_limit_next;
 
@@ -100,12 +103,21 @@ module bhr_rls_pupdate
 
   bhr_rls_delay #(
       .WIDTH(FORGET_K_W),
-      .DEPTH(FirstStage)
-  ) u_k_first (
+      .DEPTH(FirstStage - 1)
+  ) u_k_early (
       .clk_i (clk_i),
       .data_i(k_i),
-      .data_o(k_first)
+      .data_o(k_early)
   );
+
+  // Decode K a stage early, so that the shift and the rounding row come from registers
+  always_ff @(posedge clk_i) begin
+    k_first <= k_early;
+    for (int unsigned shift = FORGET_K_MIN; shift <= FORGET_K_MAX; shift++) begin
+      k_select_q[shift] <= k_early == FORGET_K_W'(shift);
+    end
+    next_round_q <= NextTreeW'(1) << (k_early - 1'b1);
+  end
 
   bhr_rls_delay #(
       .WIDTH(FORGET_K_W),
@@ -190,10 +202,19 @@ module bhr_rls_pupdate
   // Second step: A' = (A1 (2^K + 1) + 2^(K-1)) >>> K
   for (genvar index = 0; index < 3; index++) begin : g_next
     logic [2:0][NextTreeW-1:0] next_rows;
+    logic [NextTreeW-1:0] shifted;
 
-    assign next_rows[2] = NextTreeW'($signed(first[index])) << k_first;
+    // Shift A1 by the one-hot K
+    always_comb begin
+      shifted = '0;
+      for (int unsigned shift = FORGET_K_MIN; shift <= FORGET_K_MAX; shift++) begin
+        shifted |= {NextTreeW{k_select_q[shift]}} & (NextTreeW'($signed(first[index])) << shift);
+      end
+    end
+
+    assign next_rows[2] = shifted;
     assign next_rows[1] = NextTreeW'($signed(first[index]));
-    assign next_rows[0] = NextTreeW'(1) << (k_first - 1'b1);
+    assign next_rows[0] = next_round_q;
 
     bhr_rls_csa #(
         .ROWS (3),
@@ -216,6 +237,9 @@ module bhr_rls_pupdate
     );
 
     assign next[index] = $signed(next_raw[index]) >>> (k_next - FORGET_K_W'(FORGET_K_MIN));
+
+    `BHR_ASSERT(ShiftRow_A,
+                valid_q[FirstStage-1] |-> shifted == NextTreeW'($signed(first[index])) << k_first)
   end
 
   // Compare A' and C' with the P limit in halves, and B' with the 32-bit range
@@ -249,6 +273,8 @@ module bhr_rls_pupdate
 
   `BHR_ASSERT_INIT(Latency_A, LATENCY == CompareStage)
   `BHR_ASSERT_INIT(NextWidth_A, NextW > RLS_P_W)
+  `BHR_ASSERT(KSelect_A, valid_q[FirstStage-1] |-> $onehot(k_select_q)
+                         && next_round_q == NextTreeW'(1) << (k_first - 1'b1))
 
   // Check that a kept P field fits, against the plain comparisons
   `BHR_ASSERT(Fits_A, valid_q[NextStage-1] && (longint'($signed(next[0])) < 0 || longint'($signed
