@@ -131,6 +131,8 @@ module bhr_rls_math
   logic signed [2:1][XW-1:0] x_negated_q;
 
   // Means
+  logic [2:0][MeanTreeW-1:0] mean_shifted_q;
+  logic [MeanTreeW-1:0] mean_round_q;
   logic [2:0][MeanTreeW-1:0] mean_sum;
   logic [2:0][MeanTreeW-1:0] mean_carry;
   logic [2:0][MeanTreeW-1:FORGET_K_MIN] mean_total;
@@ -355,14 +357,12 @@ module bhr_rls_math
   // M' lies between M and y 2^14, which both fit 24 bits, so the saturation never acts and is
   // left out. MeanFits_A checks this.
   for (genvar index = 0; index < 3; index++) begin : g_mean
-    logic signed [RLS_MEAN_W-1:0] source_mean;
     logic [2:0][MeanTreeW-1:0] rows;
     logic signed [MeanRawW-1:0] shifted;
 
-    assign source_mean = index == 0 ? ride_noise.m0 : index == 1 ? ride_noise.m1 : ride_noise.m2;
-    assign rows[0] = MeanTreeW'(source_mean) << ride_noise.k;
+    assign rows[0] = mean_shifted_q[index];
     assign rows[1] = MeanTreeW'($signed(noise_q[index]));
-    assign rows[2] = MeanTreeW'(1) << (ride_noise.k - 1'b1);
+    assign rows[2] = mean_round_q;
 
     bhr_rls_csa #(
         .ROWS (3),
@@ -691,6 +691,16 @@ module bhr_rls_math
 
   assign valid_o = valid_q[Latency-1];
 
+  // Shift the source means by K a stage ahead of their update
+  // The shift and the rounding constant are registered with the noise samples, so that the mean
+  // tree starts from registers.
+  always_ff @(posedge clk_i) begin
+    mean_shifted_q[0] <= MeanTreeW'(source_q.m0) << k_q;
+    mean_shifted_q[1] <= MeanTreeW'(source_q.m1) << k_q;
+    mean_shifted_q[2] <= MeanTreeW'(source_q.m2) << k_q;
+    mean_round_q <= MeanTreeW'(1) << (k_q - 1'b1);
+  end
+
   // Check the stage plan and the formats
   `BHR_ASSERT_INIT(StagePlan_A, OutStage < Latency && PCheckStage == OutStage - 1)
   `BHR_ASSERT_INIT(VarFraction_A, VAR_FRAC == 2 * RLS_X_FRAC)
@@ -723,5 +733,18 @@ module bhr_rls_math
   `BHR_COVER(Tap2Bad_C, valid_q[TapSumStage-1] && tap_bad_d[1])
   `BHR_COVER(VarLow_C, valid_q[VarCheckStage-1] && var_low_q)
   `BHR_COVER(VarHigh_C, valid_q[VarCheckStage-1] && var_high_q)
+
+  // Check the early shift of the means against the fields that ride along
+  for (genvar index = 0; index < 3; index++) begin : g_mean_check
+    logic [MeanTreeW-1:0] source_mean;
+
+    assign source_mean = index == 0 ? MeanTreeW'(ride_noise.m0) :
+        index == 1 ? MeanTreeW'(ride_noise.m1) : MeanTreeW'(ride_noise.m2);
+
+    `BHR_ASSERT(MeanShift_A,
+                valid_q[NoiseStage-1] |-> mean_shifted_q[index] == source_mean << ride_noise.k)
+  end
+  `BHR_ASSERT(MeanRound_A,
+              valid_q[NoiseStage-1] |-> mean_round_q == MeanTreeW'(1) << (ride_noise.k - 1'b1))
 
 endmodule
