@@ -55,7 +55,8 @@ module bhr_csr_stats
   logic [NPATTERN_COUNT-1:0] pattern_hit;
   logic [CountWidth-1:0] pattern_count_q[NPATTERN_COUNT];
   logic [CountWidth-1:0] pattern_count_d[NPATTERN_COUNT];
-  logic [CountWidth-1:0] pattern_selected;
+  logic [CountWidth-1:0] pattern_selected_d;
+  logic [CountWidth-1:0] pattern_selected_q;
   logic [CountWidth-1:0] pattern_sum;
   logic [CountWidth-1:0] pattern_next;
   logic pattern_carry;
@@ -218,21 +219,20 @@ module bhr_csr_stats
     end
   end
 
-  // Read, add and write back in one cycle
-  // Doing the whole update in one cycle lets events of one pattern follow each other every cycle
-  // without forwarding.
+  // Add one and write back
+  // The count is read a cycle ahead, from the index of the event one stage short of the counters,
+  // and this cycle's write is forwarded into it when both events name the same counter. Events of
+  // one pattern can therefore follow each other every cycle.
   always_comb begin
     pattern_hit = '0;
     pattern_hit[pattern_event_q[RlsEventDelay].index] = pattern_event_q[RlsEventDelay].valid;
   end
 
-  assign pattern_selected = pattern_count_q[pattern_event_q[RlsEventDelay].index];
-
   bhr_csr_adder #(
       .WIDTH(CountWidth),
       .LOW_W(CountWidth / 2)
   ) u_pattern_add (
-      .a_i    (pattern_selected),
+      .a_i    (pattern_selected_q),
       .b_i    (CountWidth'(1)),
       .carry_i(1'b0),
       .sum_o  (pattern_sum),
@@ -292,7 +292,7 @@ module bhr_csr_stats
 
   logic pattern_repeat;
 
-  assign pattern_exact_sum = {1'b0, pattern_selected} + 1'b1;
+  assign pattern_exact_sum = {1'b0, pattern_selected_q} + 1'b1;
   assign pattern_repeat = pattern_event_q[RlsEventDelay].valid &&
       pattern_event_q[RlsEventDelay].index == pattern_index_q;
 
@@ -319,5 +319,33 @@ module bhr_csr_stats
               pattern_check_q |-> pattern_count_q[pattern_index_q] == pattern_exact_q)
   `BHR_ASSERT(PatternCleared_A, pattern_zero_q |-> pattern_count_q[0] == '0)
   `BHR_COVER(PatternBackToBack_C, pattern_check_q && pattern_repeat)
+
+  // Read the next count a cycle ahead
+  logic [PATTERN_COUNT_IDX_W-1:0] pattern_ahead;
+  pattern_event_t pattern_current;
+  logic pattern_forward;
+
+  assign pattern_ahead   = pattern_event_q[RlsEventDelay-1].index;
+  assign pattern_current = pattern_event_q[RlsEventDelay];
+  assign pattern_forward = pattern_current.valid && pattern_current.index == pattern_ahead;
+
+  always_comb begin
+    if (clear_i) begin
+      pattern_selected_d = CountWidth'(pattern_forward);
+    end else if (pattern_forward) begin
+      pattern_selected_d = pattern_next;
+    end else begin
+      pattern_selected_d = pattern_count_q[pattern_ahead];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pattern_selected_q <= pattern_selected_d;
+  end
+
+  `BHR_ASSERT_INIT(ReadAhead_A, RlsEventDelay >= 1)
+  `BHR_ASSERT(
+      PatternReadAhead_A,
+      pattern_current.valid |-> pattern_selected_q == pattern_count_q[pattern_current.index])
 
 endmodule
