@@ -31,8 +31,7 @@ module bhr_rls_pupdate
 
   localparam int unsigned TreeW = 2 * RLS_P_W;
   localparam int unsigned FirstW = TreeW - PShift;
-  localparam int unsigned NextTreeW = FirstW + FORGET_K_MAX;
-  localparam int unsigned NextW = NextTreeW - FORGET_K_MIN;
+  localparam int unsigned NextW = FirstW + 1;
   localparam int unsigned HalfP = RLS_P_W / 2;
   localparam int unsigned Rows = RLS_P_W + 1;
 
@@ -60,8 +59,6 @@ module bhr_rls_pupdate
   logic [FORGET_K_W-1:0] k_early;
   logic [FORGET_K_W-1:0] k_first;
   logic [FORGET_K_MAX:FORGET_K_MIN] k_select_q;
-  logic [NextTreeW-1:0] next_round_q;
-  logic [FORGET_K_W-1:0] k_next;
   logic [RLS_P_W-1:0] p_limit_next;
 
   logic [2:0][Rows-1:0][TreeW-1:0] rows;
@@ -72,9 +69,8 @@ module bhr_rls_pupdate
   logic [2:0][TreeW-1:0] first_sum;
   logic [2:0][TreeW-1:0] first_carry;
   logic [2:0][TreeW-1:PShift] first;
-  logic [2:0][NextTreeW-1:0] next_sum;
-  logic [2:0][NextTreeW-1:0] next_carry;
-  logic [2:0][NextTreeW-1:FORGET_K_MIN] next_raw;
+  logic [2:0][NextW-1:0] next_sum;
+  logic [2:0][NextW-1:0] next_carry;
   logic signed [2:0][NextW-1:0] next;
 
   limit_check_t [1:0] limit_check_q;
@@ -110,23 +106,13 @@ module bhr_rls_pupdate
       .data_o(k_early)
   );
 
-  // Decode K a stage early, so that the shift and the rounding row come from registers
+  // Decode K a stage early, so that the shift and the rounding bit are selected by registers
   always_ff @(posedge clk_i) begin
     k_first <= k_early;
     for (int unsigned shift = FORGET_K_MIN; shift <= FORGET_K_MAX; shift++) begin
       k_select_q[shift] <= k_early == FORGET_K_W'(shift);
     end
-    next_round_q <= NextTreeW'(1) << (k_early - 1'b1);
   end
-
-  bhr_rls_delay #(
-      .WIDTH(FORGET_K_W),
-      .DEPTH(NextStage - FirstStage)
-  ) u_k_next (
-      .clk_i (clk_i),
-      .data_i(k_first),
-      .data_o(k_next)
-  );
 
   bhr_rls_delay #(
       .WIDTH(RLS_P_W),
@@ -199,26 +185,31 @@ module bhr_rls_pupdate
     carry_q <= carry_d;
   end
 
-  // Second step: A' = (A1 (2^K + 1) + 2^(K-1)) >>> K
+  // Second step: A' = (A1 (2^K + 1) + 2^(K-1)) >>> K, taken as A1 + (A1 >>> K) + A1[K-1]
+  // The rounding term is the bit of A1 below the point, so the sum has no fraction bits, its add
+  // is short and no shift by K follows it.
   for (genvar index = 0; index < 3; index++) begin : g_next
-    logic [2:0][NextTreeW-1:0] next_rows;
-    logic [NextTreeW-1:0] shifted;
+    logic [2:0][NextW-1:0] next_rows;
+    logic [NextW-1:0] shifted;
+    logic round;
 
-    // Shift A1 by the one-hot K
+    // Shift A1 down by the one-hot K and pick its rounding bit
     always_comb begin
       shifted = '0;
+      round   = 1'b0;
       for (int unsigned shift = FORGET_K_MIN; shift <= FORGET_K_MAX; shift++) begin
-        shifted |= {NextTreeW{k_select_q[shift]}} & (NextTreeW'($signed(first[index])) << shift);
+        shifted |= {NextW{k_select_q[shift]}} & NextW'($signed(first[index]) >>> shift);
+        round |= k_select_q[shift] & first[index][PShift+shift-1];
       end
     end
 
-    assign next_rows[2] = shifted;
-    assign next_rows[1] = NextTreeW'($signed(first[index]));
-    assign next_rows[0] = next_round_q;
+    assign next_rows[2] = NextW'($signed(first[index]));
+    assign next_rows[1] = shifted;
+    assign next_rows[0] = NextW'(round);
 
     bhr_rls_csa #(
         .ROWS (3),
-        .WIDTH(NextTreeW)
+        .WIDTH(NextW)
     ) u_tree (
         .rows_i (next_rows),
         .sum_o  (next_sum[index]),
@@ -226,20 +217,38 @@ module bhr_rls_pupdate
     );
 
     bhr_rls_add #(
-        .WIDTH   (NextTreeW),
+        .WIDTH   (NextW),
         .SEGMENTS(NextStage - FirstStage),
-        .DROP    (FORGET_K_MIN)
+        .DROP    (0)
     ) u_add (
         .clk_i(clk_i),
         .a_i  (next_sum[index]),
         .b_i  (next_carry[index]),
-        .sum_o(next_raw[index])
+        .sum_o(next[index])
     );
 
-    assign next[index] = $signed(next_raw[index]) >>> (k_next - FORGET_K_W'(FORGET_K_MIN));
-
     `BHR_ASSERT(ShiftRow_A,
-                valid_q[FirstStage-1] |-> shifted == NextTreeW'($signed(first[index])) << k_first)
+                valid_q[FirstStage-1] |-> shifted == NextW'($signed(first[index]) >>> k_first))
+    `BHR_ASSERT(Round_A, valid_q[FirstStage-1] |-> round == first[index][PShift+32'(k_first)-1])
+
+`ifndef SYNTHESIS
+    longint expected_q[NextStage-FirstStage];
+
+    // Form the plain step for the check
+    always_ff @(posedge clk_i) begin
+      expected_q[0] <= (longint'($signed(
+          first[index]
+      )) * ((64'sd1 << k_first) + 1) + (64'sd1 << (k_first - 1'b1))) >>> k_first;
+      for (int unsigned stage = 1; stage < NextStage - FirstStage; stage++) begin
+        expected_q[stage] <= expected_q[stage-1];
+      end
+    end
+`endif
+
+    `BHR_ASSERT(Step_A,
+                valid_q[NextStage-1] |-> longint'($signed(
+                    next[index]
+                )) == expected_q[NextStage-FirstStage-1])
   end
 
   // Compare A' and C' with the P limit in halves, and B' with the 32-bit range
@@ -273,8 +282,7 @@ module bhr_rls_pupdate
 
   `BHR_ASSERT_INIT(Latency_A, LATENCY == CompareStage)
   `BHR_ASSERT_INIT(NextWidth_A, NextW > RLS_P_W)
-  `BHR_ASSERT(KSelect_A, valid_q[FirstStage-1] |-> $onehot(k_select_q)
-                         && next_round_q == NextTreeW'(1) << (k_first - 1'b1))
+  `BHR_ASSERT(KSelect_A, valid_q[FirstStage-1] |-> $onehot(k_select_q))
 
   // Check that a kept P field fits, against the plain comparisons
   `BHR_ASSERT(Fits_A, valid_q[NextStage-1] && (longint'($signed(next[0])) < 0 || longint'($signed
