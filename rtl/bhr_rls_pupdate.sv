@@ -32,6 +32,7 @@ module bhr_rls_pupdate
   localparam int unsigned TreeW = 2 * RLS_P_W;
   localparam int unsigned FirstW = TreeW - PShift;
   localparam int unsigned NextW = FirstW + 1;
+  localparam int unsigned NextOffset = 8;
   localparam int unsigned HalfP = RLS_P_W / 2;
   localparam int unsigned Rows = RLS_P_W + 1;
 
@@ -69,8 +70,8 @@ module bhr_rls_pupdate
   logic [2:0][TreeW-1:0] first_sum;
   logic [2:0][TreeW-1:0] first_carry;
   logic [2:0][TreeW-1:PShift] first;
-  logic [2:0][NextW-1:0] next_sum;
-  logic [2:0][NextW-1:0] next_carry;
+  logic [2:0][NextW+NextOffset-1:0] next_sum;
+  logic [2:0][NextW+NextOffset-1:0] next_carry;
   logic signed [2:0][NextW-1:0] next;
 
   limit_check_t [1:0] limit_check_q;
@@ -187,9 +188,10 @@ module bhr_rls_pupdate
 
   // Second step: A' = (A1 (2^K + 1) + 2^(K-1)) >>> K, taken as A1 + (A1 >>> K) + A1[K-1]
   // The rounding term is the bit of A1 below the point, so the sum has no fraction bits, its add
-  // is short and no shift by K follows it.
+  // is short and no shift by K follows it. The rows are placed NextOffset zero bits up, so that
+  // the first add segment, which starts after the one-hot select, is the shorter one.
   for (genvar index = 0; index < 3; index++) begin : g_next
-    logic [2:0][NextW-1:0] next_rows;
+    logic [2:0][NextW+NextOffset-1:0] next_rows;
     logic [NextW-1:0] shifted;
     logic round;
 
@@ -203,13 +205,13 @@ module bhr_rls_pupdate
       end
     end
 
-    assign next_rows[2] = NextW'($signed(first[index]));
-    assign next_rows[1] = shifted;
-    assign next_rows[0] = NextW'(round);
+    assign next_rows[2] = {NextW'($signed(first[index])), NextOffset'(0)};
+    assign next_rows[1] = {shifted, NextOffset'(0)};
+    assign next_rows[0] = {NextW'(round), NextOffset'(0)};
 
     bhr_rls_csa #(
         .ROWS (3),
-        .WIDTH(NextW)
+        .WIDTH(NextW + NextOffset)
     ) u_tree (
         .rows_i (next_rows),
         .sum_o  (next_sum[index]),
@@ -217,9 +219,9 @@ module bhr_rls_pupdate
     );
 
     bhr_rls_add #(
-        .WIDTH   (NextW),
+        .WIDTH   (NextW + NextOffset),
         .SEGMENTS(NextStage - FirstStage),
-        .DROP    (0)
+        .DROP    (NextOffset)
     ) u_add (
         .clk_i(clk_i),
         .a_i  (next_sum[index]),
