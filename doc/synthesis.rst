@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-bihamr-DDNP is synthesized whole, with all 32 pattern units in each of its eight BMUs and the register-file macros in place, and timed at the slow corner of ASAP7 against the 600 MHz clock. Every unit keeps the ports of its source, and paths between the units are timed with the rest. The run takes about 45 minutes of wall time on a busy machine (645 s of CPU time on 4 threads), so run it in the background. The commands, libraries and options are described in *Tools*, section *Synthesis*.
+bihamr-DDNP is synthesized whole, with all 32 pattern units in each of its eight BMUs and the register-file macros in place, and timed at the slow corner of ASAP7 against the 600 MHz clock. Every unit keeps the ports of its source, and paths between the units are timed with the rest. The run takes from about 3 minutes of wall time on a quiet machine to about 45 minutes on a busy one (210 s to 645 s of CPU time), so run it in the background. The commands, libraries and options are described in *Tools*, section *Synthesis*.
 
 Running synthesis
 -----------------
@@ -50,7 +50,7 @@ Every module named in ``SYNTH_UNITS`` keeps the ports of its source: the ingress
 
 The timing report and the synthesizer judge a path differently. The report takes the clock as ideal, estimates every wire from the area of the whole design and adds no buffers. The synthesizer builds for its own estimate of the layout, which leaves large fan-out trees to layout. Built for the full period by its own estimate, the design missed the clock in the report by 157 ps (180 ps with every module optimized across its borders), while that estimate came within 5 ps of the clock. The misses were nearly all nets of high fan-out left without buffers. The whole design is therefore built for 80% of the period by the synthesizer's estimate, with a fan-out limit of 16 and a slew limit of 150 ps on every net, so that the netlist carries its own buffer trees. These limits are settings of synthesis only and are not in the constraints that layout reads. The clock, the port delays and the exceptions are unchanged, and every report times against the period of the constraints.
 
-The runs behind these choices, all of ``make synth`` on the RTL of this release with the settings named in *Tools*, section *Synthesis*, are:
+The runs behind these choices, all of ``make synth`` with the settings named in *Tools*, section *Synthesis*, were made on the RTL before the P update, the mean update and the per-pattern counters were retimed (see `Failing ends`_). They are:
 
 .. list-table::
    :header-rows: 1
@@ -136,23 +136,25 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 876,619
+     - 875,583
    * - Registers
-     - 149,940
+     - 150,057
    * - Area
-     - 128,764 um\ :sup:`2`, macros included
+     - 128,678 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - -71.9 ps
+     - +11.2 ps
    * - Total negative slack, timing report
-     - -17,638 ps
+     - 0 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - -36 ps
+     - +78 ps
    * - Run time
-     - 46 minutes of wall time and 645 s of CPU time on 4 threads, on a machine shared with other heavy jobs
+     - 163 s of wall time and 210 s of CPU time on 6 threads, on a lightly loaded machine
 
-The clock is not met in the timing report. Against the build with every module optimized across its borders (-180.2 ps, 844,240 cells), the worst slack is 108 ps better for 2.7% more area. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,916 nets over the fan-out limit and 12,858 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
+The clock is met in the timing report, with 11.2 ps to spare. Against the build with every module optimized across its borders (-180.2 ps, 844,240 cells), the area is 2.6% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,808 nets over the fan-out limit and 12,859 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
+
+The margin is small, and the slack of a path can move by about 100 ps between builds of nearly the same RTL. Between two builds that differed only in the P update, the gain's denominator (``u_gain/u_recip/denominator_q``) went from +43.6 ps to -67.2 ps. You should therefore run ``make synth`` again after any change to the RLS arithmetic.
 
 Units
 ~~~~~
@@ -174,17 +176,17 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 11,831
-     - 2,702
-     - +146.4
-     - 21
+     - 11,885
+     - 2,705
+     - +197.5
+     - 22
      - ``u_sched/store_done_q`` to ``u_intake/free_q``
    * - Lane (whole)
      - ``bhr_lane``
      - 2
      - 698,768
      - 100,677
-     - +53.5
+     - +53.6
      - 22
      - as the pattern unit
    * - BMU
@@ -192,7 +194,7 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
      - 8
      - 640,576
      - 90,047
-     - +53.5
+     - +53.6
      - 22
      - as the pattern unit
    * - Pattern unit
@@ -200,7 +202,7 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
      - 256
      - 632,648
      - 89,044
-     - +53.5
+     - +53.6
      - 22
      - ``u_pattern/error_q`` to ``u_pattern/square_sum_q``
    * - Recursion engines
@@ -222,53 +224,53 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
    * - Merge
      - ``bhr_merge``
      - 1
-     - 44,974
-     - 6,460
-     - +163.2
-     - 24
+     - 44,898
+     - 6,465
+     - +264.7
+     - 18
      - ``u_order_fifo/read_ptr_q`` to ``main_q``
    * - Adaptation pipeline
      - ``bhr_rls``
      - 1
-     - 60,496
-     - 9,109
-     - -71.9
-     - 30
+     - 59,248
+     - 9,005
+     - +11.2
+     - 35
      - as the RLS arithmetic
    * - RLS arithmetic
      - ``bhr_rls_math``
      - 1
-     - 57,614
-     - 8,670
-     - -71.9
-     - 30
-     - ``u_ride_out/data_q`` (K) to ``u_pupdate/g_next[2].u_add/carry_q``
+     - 56,382
+     - 8,567
+     - +11.2
+     - 35
+     - second segment of ``g_tap[0].u_add`` (tap update)
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 41,889
-     - 6,909
-     - +310.6
-     - 15
+     - 41,906
+     - 6,913
+     - +291.3
+     - 13
      - ``s_axis_tvalid_i`` to ``u_live/live_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
-     - 1,383
-     - 191
-     - +374.0
+     - 1,373
+     - 192
+     - +302.9
      - 24
      - ``u_init/write_q`` to ``u_conv/rounded_q``
    * - Register block
      - ``bhr_csr``
      - 1
-     - 17,717
-     - 2,839
-     - -65.7
-     - 29
-     - ``u_stats/pattern_event_q`` to ``u_stats/pattern_count_q`` (shared per-pattern counter add)
+     - 17,940
+     - 2,844
+     - +44.6
+     - 26
+     - ``u_stats/pattern_selected_q`` to ``u_stats/pattern_count_q`` (per-pattern counter add)
 
-The units that fail in the whole design meet the clock with a wide margin when they are synthesized alone, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The register block was run again alone on this release. The other figures are from earlier runs of the same builds, which the settings of the whole design do not touch, and were not repeated.
+Every unit meets the clock in the whole design. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters, and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -310,35 +312,42 @@ The worst slack of a unit alone is on a path through its ports, which carry 30% 
 Failing ends
 ~~~~~~~~~~~~
 
-``violations.rpt`` groups the failing ends by register, and ``violation_paths.rpt`` holds the worst path into each group. Every failing end is in the RLS arithmetic or in the register block. The recursion engines, the LLR former and the denominator and gain of the RLS arithmetic, which failed in the build across borders, now meet the clock.
+``violations.rpt`` groups the failing ends by register, and ``violation_paths.rpt`` holds the worst path into each group. Both are empty in this build. The ends that failed in the build before the retiming now meet the clock:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 50 16 16 18
 
    * - Register
-     - Slack (ps)
-     - Ends
+     - Slack before (ps)
+     - Slack now (ps)
+     - Ends before
    * - ``u_rls/u_math/u_pupdate/g_next[*].u_add/carry_q``
      - -71.9
+     - above +131
      - 3
    * - ``u_csr/u_stats/pattern_count_q``
      - -65.7
+     - +44.6
      - 588
    * - ``u_rls/u_math/u_pupdate/g_next[*].u_add`` result segments
      - -61.3
+     - +12.1
      - 10
    * - ``u_rls/u_math/g_mean[*].u_add/carry_q``
      - -48.4
+     - above +131
      - 1
    * - ``u_rls/u_math/g_mean[*].u_add`` result segments
      - -44.1
+     - above +131
      - 3
 
-The P update and the mean update fail in the same way. Their path starts at K as it travels with the update, shifts the operand by K, adds the rounding constant 2^(K-1) in a 3:2 row and ends in the first segment of the adder. The per-pattern counter reads one of 64 counts, adds one and writes the result back to all 64 counters in one cycle. No RTL was changed for these paths in this release, and none of the following fixes has been made or measured:
+A slack given as above +131 ps means that the end is not among the 1,000 worst ends of ``endpoints.rpt``. The P update and the mean update failed in the same way. Their path started at K as it travelled with the update, shifted the operand by K, added the rounding constant 2^(K-1) in a 3:2 row and ended in the first segment of the adder. The per-pattern counter read one of 64 counts, added one and wrote the result back to all 64 counters in one cycle. No cycle count changed at any port in the fixes below:
 
-- Carry K decoded with the update, as the one-hot shift and the rounding constant, so that both come from registers.
-- Read the per-pattern count one cycle ahead, while its event is one stage short of the counter, taking the count that the write of that cycle leaves. The count then reaches its register in the same cycle as now, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
+- The mean update shifts the source means by K and forms 2^(K-1) in stage 1, as the inputs are registered, so its tree starts from registers.
+- The P update decodes K one-hot a stage early and takes its second step as A1 + (A1 >>> K) + A1[K-1], which equals (A1 (2^K + 1) + 2^(K-1)) >>> K. The sum has no fraction bits and no shift by K follows the add. Its rows are placed eight bits up in the adder, so that the segment behind the select is the shorter one (the first segment and the carry now have more than 131 ps of slack, the second segment 12.1 ps).
+- The per-pattern counter reads its count a cycle ahead, from the event one stage short of the counters, and takes the value that the write or clear of that cycle leaves when both events name the same counter. The count reaches its register in the same cycle as before, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
 
 Layout at closure
 -----------------
