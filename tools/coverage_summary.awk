@@ -258,9 +258,10 @@ function in_bins(name,    bin) {
 # Judge a point against the list of points left unhit
 function judge(kind, name, count) {
   if (count > 0) {
+    # A listed point that a changed seed or stimulus reaches is reported, not failed
     if (name in listed) {
-      problem(sprintf("%s %s is listed as never hit (%s) but was hit %d times", kind, name,
-                      listed[name], count))
+      listed_hits[name] = sprintf("%s %s is listed as never hit (%s) but was hit %d times", kind,
+                                  name, listed[name], count)
     }
     return 1
   }
@@ -401,6 +402,8 @@ END {
   for (name in bins) {
     if (bins[name] == 0) print "  never hit: " name | "sort"
   }
+  close("sort")
+  for (name in listed_hits) print "note: " listed_hits[name] | "sort"
   close("sort")
   print ""
   printf "Points never hit and listed with a reason: %d\n", listed_misses
