@@ -341,7 +341,7 @@ Coverage
 * a test fails, or no coverage data was written,
 * a design file with coverage points is below 90% of its lines or of its branches (``COVERAGE_LIMIT``),
 * a cover property or a covergroup bin was never hit and is not listed in ``dv/coverage_unhit.txt``,
-* a listed point was hit, or is not in the data,
+* a listed point is not in the data (a listed point that was hit is only reported, so that the list can be trimmed),
 * a cover property of the RTL, or a covergroup, coverpoint, cross or named bin of a testbench, has no point in the data,
 * a line of the exclusion file or of the data cannot be read.
 
