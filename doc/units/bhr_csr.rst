@@ -178,7 +178,7 @@ A ``CLEAR_STATS`` write completing in cycle r sets each counter to the step it a
 
 A counter adds its step in a carry-select adder that forms the upper 16 bits for either carry while the lower 16 bits are added, so no carry chain is longer than 16 bits. A carry out of the top sets the counter to 2^32 - 1, where it stays.
 
-At most one issue check happens a cycle, so the 64 per-pattern counters share one adder. The event is delayed by two cycles, then the counter it names is read, incremented and written back in one cycle. Events of one pattern can therefore follow each other every cycle without any forwarding.
+At most one issue check happens a cycle, so the 64 per-pattern counters share one adder. The event is delayed by two cycles, and the counter it names is read one cycle ahead, from the event one delay stage earlier, so that the 64-to-1 read and the add fall in different cycles. When the event being counted names the same counter, the read takes the value that this cycle's write leaves, and a ``CLEAR_STATS`` in that cycle gives the counter its own hit. The count reaches its register in the same cycle as before, so the counting delay of four cycles holds. ``PatternReadAhead_A`` checks the read-ahead value against a plain read.
 
 Sector quality
 --------------

@@ -109,7 +109,7 @@ Stage n is the register that holds an update n cycles after ``valid_i``. The inp
      - x_j = (N_j + 2^9) >>> 10, and -x1, -x2 from (~N_j + 2^9) >>> 10
      - 5 x 15
    * - 3 to 5
-     - M_j' = (M_j 2^K + N_j + 2^(K-1)) >>> K: one 3:2 level and the first add segment, second segment, then shift
+     - M_j' = (M_j 2^K + N_j + 2^(K-1)) >>> K: M_j 2^K and 2^(K-1) formed as stage 1 is registered, then one 3:2 level and the first add segment, second segment, then shift
      - 3 x 24
    * - 4 to 6
      - e = (x0 2^22 + T1 (-x1) + T2 (-x2) + 2^21 - 1) >>> 22: tree, two add segments
@@ -136,7 +136,7 @@ Stage n is the register that holds an update n cycles after ``valid_i``. The inp
      - A1, B1, C1: 32 x 32 trees, then the negated carry-save pair with the source field and the rounding constant, three add segments
      - 3 x 40
    * - 22 to 24
-     - A', B', C' = (P1 (2^K + 1) + 2^(K-1)) >>> K: one 3:2 level, two add segments, then shift and compare with ``P_LIMIT`` in 16-bit halves
+     - A', B', C' = (P1 (2^K + 1) + 2^(K-1)) >>> K, formed as P1 + (P1 >>> K) + bit K - 1 of P1 with K decoded one-hot a stage ahead: one 3:2 level, two add segments, then compare with ``P_LIMIT`` in 16-bit halves
      - 3 x 32 and flags
    * - 25
      - Divergence, and the entry to write
@@ -203,6 +203,12 @@ Assertions
      - Every M_j' fits 24 bits before it is truncated
    * - ``DivergeWrite_A``
      - A divergence write has P12 = 0 and P11 = P22
+   * - ``MeanShift_A``, ``MeanRound_A``
+     - The mean rows shifted at stage 1 equal M_j 2^K and 2^(K-1)
+   * - ``KSelect_A``, ``ShiftRow_A``, ``Round_A`` (``bhr_rls_pupdate``)
+     - The one-hot K selects the shifted row P1 >>> K and its rounding bit
+   * - ``Step_A`` (``bhr_rls_pupdate``)
+     - P1 + (P1 >>> K) + bit K - 1 of P1 equals (P1 (2^K + 1) + 2^(K-1)) >>> K computed on 64-bit integers
    * - Elaboration checks
      - Stage plan against the latency, binary points of s and of the variance, table width, operand and segment widths
 
