@@ -466,7 +466,7 @@ gatesim: gate-netlist
 	@echo "Gate-level test $(GATE_TEST) on $(GATE_NETLIST)"
 	@tools/run_test.sh gatesim $(GATE_DIR)/build.status $(GATE_DIR)/gatesim.log \
 	  $(GATE_DIR)/gatesim.result $(GATE_TIMEOUT) '$(gate_fail_re)' -- \
-	  $(call gate_sim_cmd,tb_gate,$(GATE_NETLIST),dv/gate/tb_gate.f,$(call \
+	  $(call gate_sim_cmd,tb_top,$(GATE_NETLIST),dv/gate/tb_gate.f,$(call \
 	  test_args,$(GATE_ENTRY)))
 	@grep -E '^(summary|\[[0-9]+\])' $(GATE_DIR)/gatesim.log || true
 	@[ "$$(head -n 1 $(GATE_DIR)/gatesim.result)" = passed ]

@@ -734,7 +734,7 @@ Gate-level simulation
 
 ``make gatesim`` runs one top-level test on ``build/synth/bhr_ddnp.v``, and ``make gatereset`` checks how that netlist leaves reset. Run ``make synth`` first. Both targets refuse a netlist that is missing or older than a source of ``rtl/``, and they accept a netlist with or without the module hierarchy. The netlist runs on the functional models of the platform's cells, with the timing checks off and no delays, and the macros run on the macro model of ``dv/models``. Every cell starts from X, and only the reset makes the design known.
 
-The gate-level testbench ``tb_gate`` (``dv/gate``) is ``tb_top`` without the checker of the internal candidate records, which a netlist does not have. It runs the test classes of ``tb_top`` with the plusargs of their entry in ``dv/tests.mk``. The test is ``adapt_training_basic`` unless ``GATE_TEST`` names another. It sends a training sector with adaptation on and applies a pass, then sends a second training sector and applies a fail, and reads the bank and the statistics between the steps. The scoreboard compares every LLR and every register read with the model, and the assertions of ``tb_top`` on the output stream and on the ports in reset are kept.
+The gate-level build (``dv/gate/tb_gate.f``) compiles ``tb_top`` with ``GATE_LEVEL`` defined, which leaves out the checker of the internal candidate records and the latency check, because a netlist has neither the records nor the signals the latency check reads. It runs the test classes of ``tb_top`` with the plusargs of their entry in ``dv/tests.mk``. The test is ``adapt_training_basic`` unless ``GATE_TEST`` names another. It sends a training sector with adaptation on and applies a pass, then sends a second training sector and applies a fail, and reads the bank and the statistics between the steps. The scoreboard compares every LLR and every register read with the model, and the assertions of ``tb_top`` on the output stream and on the ports in reset are kept.
 
 The following are not checked at gate level:
 

@@ -1,3 +1,4 @@
++define+GATE_LEVEL
 +incdir+dv/tb
 rtl/bhr_pkg.sv
 rtl/bhr_conv_pkg.sv
@@ -5,4 +6,4 @@ rtl/bhr_csr_pkg.sv
 dv/tb/bhr_tb_if.sv
 dv/tb/bhr_model_pkg.sv
 dv/tb/bhr_tb_pkg.sv
-dv/gate/tb_gate.sv
+dv/tb/tb_top.sv

@@ -46,12 +46,15 @@ module tb_top;
       .pslverr_o      (tb_if.pslverr)
   );
 
+  // A gate-level netlist has neither the internal records nor the signals of the latency check
+`ifndef GATE_LEVEL
   bind bhr_ddnp bhr_progress_check u_progress_check (.*);
 
   // Candidate records from inside the block, for their checker
   bhr_cand_if cand_if (.clk_i(clk));
   assign cand_if.valid = u_dut.cand_valid;
   assign cand_if.cand  = u_dut.cand;
+`endif
 
   // Output stream rules
   logic [bhr_pkg::M_TDATA_W+bhr_pkg::M_TUSER_W:0] out_payload;
@@ -77,20 +80,22 @@ module tb_top;
   assert property (quiet_in_reset_p)
   else $error("a port is ready or valid while rst_ni is low");
 
-  // Known handshakes outside reset
+  // Known control outputs outside reset
   property known_outputs_p;
     @(posedge clk) disable iff (!tb_if.rst_ni) !$isunknown(
-        {tb_if.s_axis_tready, tb_if.m_axis_tvalid, tb_if.status_ready, tb_if.pready}
+        {tb_if.s_axis_tready, tb_if.m_axis_tvalid, tb_if.status_ready, tb_if.pready, tb_if.pslverr}
     );
   endproperty
   KnownOutputs_A :
   assert property (known_outputs_p)
-  else $error("a handshake output is unknown");
+  else $error("a control output is unknown");
 
   // Pick the test and run it
   initial begin
     bhr_test test;
+`ifndef GATE_LEVEL
     bhr_cand_pkg::bhr_cand_checker cand_checker;
+`endif
     string name;
     int unsigned seed;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
@@ -102,10 +107,12 @@ module tb_top;
       $finish;
     end
     test.setup(tb_if, name, seed);
+`ifndef GATE_LEVEL
     cand_checker = new(cand_if);
     fork
       cand_checker.run(test);
     join_none
+`endif
     test.run();
     $finish;
   end
