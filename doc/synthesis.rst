@@ -470,13 +470,13 @@ Layouts
      - Measured by
    * - ``bhr_csr``
      - default
-     - 18,136
-     - 20,533
-     - 3,084
-     - +299.5
-     - +41.0
-     - +492.6
-     - +13.4
+     - 18,078
+     - 20,389
+     - 3,074
+     - +323.0
+     - +40.9
+     - +494.9
+     - +19.6
      - 0
      - ``make pnr UNIT=bhr_csr``
    * - ``bhr_lane_acs``
@@ -580,24 +580,24 @@ Layouts
      - ``make pnr UNIT=bhr_rls_gain``
    * - ``bhr_rls_pupdate``
      - default
-     - 20,235
-     - 20,658
-     - 2,568
-     - +468.1
-     - +51.8
-     - +837.7
-     - +21.7
+     - 19,253
+     - 19,712
+     - 2,463
+     - +482.5
+     - +41.6
+     - +839.2
+     - +20.7
      - 0
      - ``make pnr UNIT=bhr_rls_pupdate``
    * - ``bhr_rls``
      - default
-     - 36,871
-     - 45,955 and 2 macros
-     - 18,938
-     - +196.3
-     - +43.4
-     - +442.5
-     - +17.4
+     - 37,152
+     - 45,710 and 2 macros
+     - 18,721
+     - +265.2
+     - +40.1
+     - +474.7
+     - +19.1
      - 0
      - ``make pnr UNIT=bhr_rls``
    * - ``bhr_rls_cand``
@@ -623,7 +623,7 @@ Layouts
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
+Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The per-pattern counters of ``bhr_csr`` and the P update and mean update of the adaptation pipeline changed after the first layouts, so ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were laid out again on the final RTL, and their rows give those runs. The other units did not change. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
 Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,200 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
