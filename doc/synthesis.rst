@@ -623,7 +623,7 @@ Layouts
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The per-pattern counters of ``bhr_csr`` and the P update and mean update of the adaptation pipeline changed after the first layouts, so ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were laid out again on the final RTL, and their rows give those runs. The other units did not change. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
+Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The per-pattern counters of ``bhr_csr`` and the P update and mean update of the adaptation pipeline changed after the first layouts, so ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were laid out again on the final RTL, and their rows give those runs. The RTL of the other units changed only in its simulation checks, if at all. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
 Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,200 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
