@@ -739,12 +739,13 @@ The gate-level build (``dv/gate/tb_gate.f``) compiles ``tb_top`` with ``GATE_LEV
 The following are not checked at gate level:
 
 - the candidate records and the gaps to the next erasure that their checker compares,
+- the latency of each beat, which the latency check of the top-level tests measures,
 - the assertions inside the RTL, which synthesis drops,
 - timing, because the cells have no delays.
 
 ``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
 
-The first two runs below used a netlist of ``make synth`` (844,240 cells, 16 macros) in which every module was kept and logic was optimized across the borders. The last two used the netlist of the current ``make synth`` (876,619 cells, 16 macros), which keeps the ports of every unit.
+The runs below used the netlist of ``make synth`` on the RTL of this release (875,583 cells, 16 macros), which keeps the ports of every unit.
 
 .. list-table::
    :header-rows: 1
@@ -755,13 +756,7 @@ The first two runs below used a netlist of ``make synth`` (844,240 cells, 16 mac
      - Run time
    * - ``make gatesim`` (``adapt_training_basic``, 28,333 cycles)
      - passed
-     - 135 s
+     - 46 s
    * - ``make gatereset`` (2,025 cycles)
      - passed
-     - 27 s
-   * - ``make gatesim``, current netlist
-     - passed
-     - 82 s
-   * - ``make gatereset``, current netlist
-     - passed
-     - 9 s
+     - 12 s
