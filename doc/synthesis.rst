@@ -672,7 +672,7 @@ A pass means that the routed netlist can replace the RTL: from every power-up st
 
 A module that the layout places as a part inside its parent (the gain and the P update inside ``bhr_rls``) is a black box in the proof of the parent, like a macro, and is proved as a unit of its own. ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
 
-Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset. For every unit but ``bhr_rls`` the netlist of synthesis was byte for byte the one that was laid out. ``bhr_rls`` was synthesized again without its parts as black boxes, so its stages described a different netlist and guided the proof less.
+Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset. For every unit the netlist of synthesis was byte for byte the one that was laid out. ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were proved again after their layouts on the final RTL, and their rows give those runs.
 
 .. list-table::
    :header-rows: 1
@@ -683,7 +683,7 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
      - Run time of the proof
    * - ``make equiv UNIT=bhr_csr``
      - equivalent
-     - 41 s
+     - 20 s
    * - ``make equiv UNIT=bhr_lane_acs``
      - equivalent
      - 14 s
@@ -713,10 +713,10 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
      - 874 s
    * - ``make equiv UNIT=bhr_rls_pupdate``
      - equivalent
-     - 79 s
+     - 15 s
    * - ``make equiv UNIT=bhr_rls`` (gain and P update as boxes)
      - equivalent
-     - 74 s
+     - 22 s
 
 The machine was shared with other work, so the run times are only a guide. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). The same run with ``EQUIV_RESET=1`` used up its budget of 1,800 s without an answer. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
