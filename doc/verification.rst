@@ -235,6 +235,10 @@ Tests
      - The output held behind a sector of one window, then sectors of 1, 40, 100, 135, 170, 200 and 300 beats. The input takes the next sector and blocks, so each length puts another number of windows ahead of the output (1, 2, 4, 5, 6, 7 and 10 with seed 81). The test requires every bin of ``ahead_cp`` while blocked.
      - buffers ahead of a held output
      - ``buffer_cg``
+   * - ``quality_writes``, ``clear_meeting_sides``
+     - ``quality_writes`` writes the three quality registers with random strobes before the first sector, between sectors and while one passes, and requires every write to be seen. ``clear_meeting_sides`` completes ``CMD.CLEAR_STATS`` 2 to 9 cycles after one erased beat and requires a clear that meets it only on the cleared side and one that meets it only on the kept side.
+     - writes to read-only quality registers, a clear beside one event
+     - ``apb_cg.class_write_cross.quality_x_auto_1``, ``clear_cg.meeting_cp.event_cleared``, ``clear_cg.meeting_cp.event_kept``
 
 Measurements
 ~~~~~~~~~~~~

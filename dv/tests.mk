@@ -49,7 +49,9 @@ TESTS += \
 
 # Cover point tests
 TESTS += \
-  buffers_ahead:tb_top:+TEST=buffers_ahead,+SEED=81
+  buffers_ahead:tb_top:+TEST=buffers_ahead,+SEED=81 \
+  quality_writes:tb_top:+TEST=quality_writes,+SEED=82 \
+  clear_meeting_sides:tb_top:+TEST=clear_meeting_sides,+SEED=83
 
 # Tests added by the mutation probe
 TESTS += \
