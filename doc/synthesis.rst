@@ -645,7 +645,7 @@ Every module of ``rtl/bhr_ddnp.f`` is inside one of the layouts above, except th
    * - ``bhr_lane``
      - The lane's own logic (step control, and the alpha buffer with its four macros) could only be laid out around its BMUs, recursion engines and LLR former as macros. A full BMU (about 77,700 cells) is past the limit and has no layout of its own to place, and a lane with reduced BMUs would feed constant branch costs into its engines, which would then be built far smaller than the real ones.
    * - ``bhr_merge``, ``bhr_merge_fifo``
-     - The merge comes to 44,050 cells alone (``make synth TOP=bhr_merge SYNTH_UNITS=``, see the table of units above). Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change.
+     - The merge comes to 44,050 cells alone (``make synth TOP=bhr_merge SYNTH_UNITS=``, see the table of units above). Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change. As a check past the limit, it was laid out whole with ``make pnr UNIT=bhr_merge PNR_CELL_LIMIT=50000``: 46,773 cells and 6,798 um\ :sup:`2` after layout, setup slack +597.3 ps at WC and +634.0 ps at BC, hold slack +25.5 ps at WC and +29.5 ps at BC, every net routed and no DRC violation. The limit stays 40,000 cells, so this layout does not count as the merge's layout.
 
 Note these limits of the layouts:
 
