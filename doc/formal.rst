@@ -27,7 +27,7 @@ You run everything with ``make formal``. It runs ``make formal-proofs`` and then
    * - ``SEED``
      - Seed of the simulator runs
 
-Every task of the recursion engine and merge proofs stops after 900 seconds, every issue, candidate, bank and paced merge task after 290 seconds, and the paced merge task ``window4_bmc_full`` after 3600 seconds, and then fails. The limits were raised from 290 seconds because five backward-engine tasks and the full-size merge check ran past it on a loaded machine. ``make formal`` runs ``FORMAL_JOBS`` tasks at once (``JOBS`` by default). The README, section *Continuous integration*, gives its time on two cores.
+Every task of the recursion engine and merge proofs stops after 900 seconds, every issue, candidate, bank and paced merge task after 290 seconds, and the paced merge task ``window4_bmc_full`` after 3600 seconds, and then fails. The limits were raised from 290 seconds because five backward-engine tasks and the full-size merge check ran past it on a loaded machine. ``make formal`` runs ``FORMAL_JOBS`` tasks at once (``JOBS`` by default). On two cores inside ``.ci/run`` it took 637 s.
 
 Recursion engine
 ----------------

@@ -418,23 +418,27 @@ After an RTL edit you move the range to the lines that the fragment now names, a
 Figures
 ~~~~~~~
 
-A complete ``make coverage`` of this release under these checks has not been run, so ``dv/coverage_unhit.txt`` lists no point yet, and until a run shows which points are missed and why, the target fails on every point that no test hits. The summary and its checks were run on the merged data of the fourteen unit tests of the branch metric unit, the lane, the adaptation unit and its arithmetic under Verilator, with these results:
+``make coverage`` on this release ran the 68 tests under Verilator and passed every check. It took 39 minutes with three jobs on six cores of a shared machine, and 68 minutes on two cores inside ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Result
-   * - Cover properties of ``bhr_lane``, ``bhr_rls_cand``, ``bhr_rls_issue``, ``bhr_rls_math``, ``bhr_rls_gain`` and ``bhr_rls_pupdate``
-     - 35 of 35 hit
-   * - Bins of ``bmu_cg``, ``llr_cg``, ``slot_cg``, ``rls_issue_cg`` and ``rls_math_cg``
-     - 191 of 191 hit, and the ignore bin of ``slot_cg.jobs_cp`` never hit
-   * - Cover properties of the units that these testbenches do not build
-     - 14, each named as not in the data
+   * - Lines of the design files
+     - 2,128 of 2,134 (99.7%), every file at least 95.1% (``bhr_bmu_pattern``, 116 of 122)
+   * - Branches of the design files
+     - 649 of 649
+   * - Exclusions
+     - 50 line ranges, every fragment on its line
+   * - Cover properties of the design
+     - 49 of 49 hit
+   * - Covergroup bins of the testbenches
+     - 327 of 327 hit, and the ignore bin of ``slot_cg.jobs_cp`` never hit
+   * - Points listed as never hit
+     - none
 
-The top-level tests and the register block tests were not part of that data, so the covergroups of ``bhr_coverage`` have not been read from a Verilator run yet. ``buffers_ahead`` was run in the team simulator only.
-
-The line and branch figures of earlier runs do not carry over. The exclusions of ``bhr_bmu`` and ``bhr_bmu_pattern`` had not moved with those files, so those runs excluded datapath lines of both and counted their checkers and elaboration checks. The exclusions now sit on the checkers again.
+Runs without ``quality_writes`` and ``clear_meeting_sides`` missed ``apb_cg.class_write_cross.quality_x_auto_1``, and without the regression seeds also the two single-sided bins of ``clear_cg.meeting_cp``. The two tests were written to reach them. The exclusions of ``bhr_bmu`` and ``bhr_bmu_pattern`` had not moved with those files in earlier releases, so the figures of those releases do not carry over.
 
 Interpretations
 ---------------
@@ -880,7 +884,7 @@ Seeds and run time
 
 ``make test`` runs the test on seeds 71, 72 and 73 (``regress_a``, ``regress_b`` with ``+RESETS=1``, ``regress_c``). Outside CI, ``make regress SEEDS=N`` runs it on N other seeds, from ``REGRESS_FIRST_SEED`` (1001 by default) upwards, ``JOBS`` at a time, and closes with ``N passed, M failed``. The seed sets both ``+SEED`` and the random start state of the design. To repeat a failure of seed S, run ``make regress SEEDS=1 REGRESS_FIRST_SEED=S``. A seed that finds a fault becomes an entry of its own in ``dv/tests.mk`` and stays in ``KNOWN_ISSUE_TESTS`` until the fault is fixed.
 
-A seed of 100 sectors with three of full length sends about 95,000 to 130,000 beats over 390,000 to 570,000 cycles. In the team simulator it takes 40 to 80 s of processor time (``time make test-regress_a``), and 56 s to 224 s of wall time on a shared eight-core machine, so the three CI seeds add about four minutes of processor time to ``make test``. The watchdog is set to 400,000 cycles plus 4,000 a sector and 30,000 a full-length sector. Under Verilator, seed 71 passes in 1,052 s of processor time from a build without C++ optimization (-O0). The optimized build of ``make coverage`` was not timed, so the share of the three seeds in it is not yet measured. ``+SECTORS``, ``+FULL`` and ``+RESETS`` change the size of a run, for example ``+SECTORS=300,+FULL=10`` for a deeper one.
+A seed of 100 sectors with three of full length sends about 95,000 to 130,000 beats over 390,000 to 570,000 cycles. In the team simulator it takes 40 to 80 s of processor time (``time make test-regress_a``), and 56 s to 224 s of wall time on a shared eight-core machine, so the three CI seeds add about four minutes of processor time to ``make test``. The watchdog is set to 400,000 cycles plus 4,000 a sector and 30,000 a full-length sector. Under Verilator, in the coverage build of ``make coverage``, the three seeds took 260 to 361 s of wall time each. ``+SECTORS``, ``+FULL`` and ``+RESETS`` change the size of a run, for example ``+SECTORS=300,+FULL=10`` for a deeper one.
 
 What it leaves to other tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
