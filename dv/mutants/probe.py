@@ -6,8 +6,6 @@ import hashlib
 import os
 import re
 import shutil
-import signal
-import subprocess
 import sys
 import threading
 import time
@@ -129,30 +127,13 @@ def listed_tests():
 
 
 def run_formal(folder, test, sim, timeout):
-    """Run one proof harness in a folder and return (outcome, seconds, verdict)."""
+    """Run one proof harness in a folder and return (outcome, seconds)."""
     result = folder / FORMAL_RESULT.format(sim=sim, test=test)
     if result.exists():
         result.unlink()
     command = ["make", "--no-print-directory", str(FORMAL_RESULT.format(sim=sim, test=test)),
                f"SIM={sim}", "JOBS=1", "TOOL_THREADS=1"]
-    start = time.monotonic()
-    with open(folder / "run.log", "w") as log:
-        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "time-out", time.monotonic() - start
-    seconds = time.monotonic() - start
-    if not result.is_file():
-        return "error: no result, see " + str(folder / "run.log"), seconds
-    verdict = result.read_text().split("\n", 1)[0]
-    word = verdict.split(":", 1)[0].split(" ", 1)[0]
-    outcome = {"passed": "survived", "failed": "killed", "build-error": "build error",
-               "time-out": "time-out"}.get(word, "error: " + verdict)
-    return outcome, seconds
+    return run.run_make(folder, command, result, timeout)
 
 
 def share_formal(folder):

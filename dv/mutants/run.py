@@ -70,6 +70,11 @@ def run_test(folder, test, sim, timeout):
     result = folder / "build" / "test" / sim / f"{test}.result"
     command = ["make", "--no-print-directory", f"test-{test}", f"SIM={sim}", "JOBS=1",
                "TOOL_THREADS=1"]
+    return run_make(folder, command, result, timeout)
+
+
+def run_make(folder, command, result, timeout):
+    """Run a make command that writes one result file, and return (outcome, seconds)."""
     start = time.monotonic()
     with open(folder / "run.log", "w") as log:
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
