@@ -499,7 +499,7 @@ The probe takes every line of the files below that the draw of ``dv/mutants/draw
    * - ``bhr_csr_stats``
      - ``bhr_csr_stats``
      - ``csr_counters``, ``csr_apb``, ``csr_quality``, ``csr_map``
-     - 22
+     - 30
 
 Running the probe
 ~~~~~~~~~~~~~~~~~
@@ -579,21 +579,21 @@ The figures below come from one pass over the table with ``--limit 3`` and three
      - 0
      - 32 (9 not run)
    * - ``bhr_csr_stats``
-     - 22
+     - 30
      - 0
      - 0
      - 0
      - 0
      - 0
-     - 22 (22 not run)
+     - 30 (30 not run)
    * - Total
-     - 582
+     - 590
      - 477
      - 4
      - 33
      - 2
      - 11
-     - 55
+     - 63
 
 A row killed by a new test counts once, under that column.
 
@@ -682,7 +682,7 @@ Not run
 The pass stopped at the deadline of this release. These rows have not been run and read ``not run`` in the table:
 
 * ``bhr_ingress_sched``: p549, p552 and p554 to p560, the lines from 304 to 332 (the reset of the retire positions, the hold-off output, and the lane position and spacing registers);
-* ``bhr_csr_stats``: all 22 rows, p561 to p582.
+* ``bhr_csr_stats``: all 30 rows, p561 to p590. They were drawn again after the per-pattern counters gained their read-ahead, so they name the lines of this release.
 
 No row left alive by the first pass has met the whole suite, and no alive row has been run under Verilator. A row shown equivalent by reasoning has been argued from the RTL alone and has no proof.
 

@@ -112,7 +112,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | All-features regression, at least 100 sectors a seed | every check passes | 3 seeds in CI and 24 more (1001 to 1024) passed, three of them on a second run (two time-outs under memory pressure, one corner check of the test corrected) | `make test` (`regress_a` to `regress_c`), `make regress SEEDS=24` |
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 100% of its branches (2,128 of 2,134 lines, 649 of 649 branches, 50 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
-| Mutation probe of the control logic (outside the table) | | 582 mutants of six units: 481 killed (4 of them by tests added for the probe), 33 did not build, 13 equivalent (2 proved), 55 alive or not run (see known issues) | `make probe` |
+| Mutation probe of the control logic (outside the table) | | 590 mutants of six units: 481 killed (4 of them by tests added for the probe), 33 did not build, 13 equivalent (2 proved), 63 alive or not run (see known issues) | `make probe` |
 | Setup slack at 600 MHz, ASAP7 slow corner, whole design | at least 0 | +11.2 ps in the timing report, total negative slack 0, synthesizer's layout estimate +78 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 12 units passed (table below), `bhr_merge` and the lane's own logic not laid out within the specification's 40,000-cell limit | `make pnr` |
 | Routed netlists equal to their RTL | proved | 12 of 12 laid-out units proved | `make equiv` |
@@ -166,6 +166,6 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The merge's descriptor FIFO would overflow if one lane handed empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, and an assertion (`DescSpacing_A`) checks it, but the merge does not guard against it in logic.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed.
 - Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
-- The mutation probe did not run `bhr_csr_stats` (22 lines) or 9 lines of `bhr_ingress_sched`. 23 mutants of `bhr_ingress_sched` survived the three top-level tests they ran against and were not run against the rest of the suite, one mutant of `bhr_coef_access` is undecided after a simulator fault, and 9 mutants are judged equivalent by reasoning only. 33 lines could not be mutated, because the draw's operators do not fit an enum or an unpacked array. The earlier probe of the BMU and lane was not repeated on their present RTL.
+- The mutation probe did not run `bhr_csr_stats` (30 lines) or 9 lines of `bhr_ingress_sched`. 23 mutants of `bhr_ingress_sched` survived the three top-level tests they ran against and were not run against the rest of the suite, one mutant of `bhr_coef_access` is undecided after a simulator fault, and 9 mutants are judged equivalent by reasoning only. 33 lines could not be mutated, because the draw's operators do not fit an enum or an unpacked array. The earlier probe of the BMU and lane was not repeated on their present RTL.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
 - `.ci/run` takes 95 minutes on two cores, against the hour it must fit, after two rounds of cuts (a faster compile of the coverage build, lint beside the accuracy runs, parallel mutant baselines, and the thirteen longest proof tasks moved to `make formal-full`). The coverage step alone took 68 minutes, 42 of them in the six testbench builds. Splitting the simulator's C++ into more pieces than build jobs, or building the unit testbenches with fewer pattern units, are the next steps. It was not timed on eight cores in this release.
