@@ -219,6 +219,10 @@ regress: $(RTL_LIST)
 # Stale exclusions stop the target before the tests, because they would hide other lines.
 COVERAGE_LIMIT ?= 90
 COVERAGE_UNHIT := dv/coverage_unhit.txt
+# Build at most three coverage testbenches at once. The simulator needs up to 4.6 GB for tb_top
+# alone and the compiler up to 3 GB for each of its pieces, and six builds at once ran out of
+# 23 GB of memory.
+COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? 3 : $(JOBS) )))
 RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
 COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
 
@@ -226,7 +230,7 @@ coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
 	@$(call coverage_exclusions_cmd,$(COVERAGE_EXCLUSIONS))
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; status=$$?; \
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS); status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
 	echo "Merging $${#data[@]} coverage files"; \

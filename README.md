@@ -68,7 +68,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 
 ### Continuous integration
 
-`.ci/run` installs the Debian packages that the checks use and runs `make versions`, `make elab`, `make lint` (in the background beside `make accuracy` and `make adaptation`), `make test`, `make coverage`, `make formal` and `make mutants`, each also after a failure. The steps take their job counts from the number of cores. Each step prints its wall time, and the run closes with a table of the times and the test count.
+`.ci/run` installs the Debian packages that the checks use and runs `make versions`, `make elab`, `make lint` (in the background beside `make accuracy` and `make adaptation`), `make test`, `make coverage`, `make formal` and `make mutants`, each also after a failure. The steps take their job counts from the number of cores, except that `make coverage` runs at most three jobs, because six of its testbench builds at once ran out of the machine's 23 GB of memory. Each step prints its wall time, and the run closes with a table of the times and the test count.
 
 CI runs every test at the length listed in `dv/tests.mk`, every mutant row, and every proof task but thirteen. The twelve span-3 and span-4 slices of the recursion engine proofs and the 68-cycle bound of the merge at full size are left to `make formal-full`, because on two cores they alone took longer than the formal step can have (see *Formal proofs*). Accuracy is measured on ten sectors in CI and on forty by `make accuracy-long`, and the regression runs three seeds in CI and any number with `make regress`.
 
