@@ -34,7 +34,7 @@ Units
    * - ``bhr_jeq_vit``
      - four-step branch costs and pair minima, the one-add four-way ACS on modulo metrics, register exchange, ideal values, the aligned delay of y and o, the flush of a sector's last four groups
    * - ``bhr_jeq_lms``
-     - tap registers, pending APB writes, the error queue, the history of u, gradients and updates at their delay, coefficient rounding
+     - tap registers, pending APB writes and the four-entry queue of tap sets captured at first beats, the error queue, the history of u, gradients and updates at their delay, coefficient rounding
    * - ``bhr_jeq_frame``
      - sync search, data range, errors and SSE, lane alignment, output FIFO and closing records, slot allocation, reports
    * - ``bhr_jeq_cfg``
@@ -94,7 +94,10 @@ Every stream carries a ``jeq_hdr_t`` header. A record is either a group (``last`
      - the taps as the FIR last used them
    * - csr
      - lms
-     - an APB tap write (index and value)
+     - an APB tap write (index and value), and the LMS's wait while four captured sets are queued
+   * - intake
+     - lms
+     - a first beat that takes a slot, which captures the pending tap writes
    * - csr
      - cfg
      - the live configuration, captured into the slot of each first beat

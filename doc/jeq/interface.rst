@@ -95,7 +95,7 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - High in every access phase outside reset; accesses take no wait state
+     - High in every access phase outside reset, except for a ``TAP`` write that waits (see `Taps`_)
    * - ``pslverr_o``
      - out
      - 1
@@ -267,7 +267,7 @@ The update of group g applies before group g + D_lms of the same sector is filte
 Initial taps
 ~~~~~~~~~~~~
 
-A sector starts with the taps that the previous sector (not lost) filtered its last group with. Then every tap with a pending APB write takes the written value, and the pending writes are cleared. After reset the taps are reader 1's tap ``MAIN`` at 1.0 (262144), where ``MAIN`` is its reset value 4, and all others 0, with nothing pending.
+A sector starts with the taps that the previous sector (not lost) filtered its last group with, or started with when it had no group. Then the tap values captured at its first beat (see `Taps`_) replace their taps. After reset the taps are reader 1's tap ``MAIN`` at 1.0 (262144), where ``MAIN`` is its reset value 4, and all others 0, with nothing pending.
 
 Sync mark and data
 ~~~~~~~~~~~~~~~~~~
@@ -289,7 +289,7 @@ A sector's slot is freed when its last beat has been taken and its groups have a
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Bits outside the listed fields read 0 and ignore writes. An access to an unmapped address, or a write to a read-only register, completes with ``pslverr_o`` high and changes nothing, and such a read returns 0. A write to a read-write register applies ``pstrb_i`` byte by byte. Every access completes in its first access cycle, and a write is visible to reads from the next cycle.
+Registers are 32 bits wide at word addresses. Bits outside the listed fields read 0 and ignore writes. An access to an unmapped address, or a write to a read-only register, completes with ``pslverr_o`` high and changes nothing, and such a read returns 0. A write to a read-write register applies ``pstrb_i`` byte by byte. Every access but a waiting ``TAP`` write completes in its first access cycle, and a write is visible to reads from the next cycle.
 
 Register map
 ~~~~~~~~~~~~
@@ -442,14 +442,16 @@ A sector is reported when its end has passed the whole block, after its last bea
 Taps
 ~~~~
 
-A write of ``TAP[i]`` makes the written value pending for tap i. It replaces an earlier pending value of the same tap. A pending value becomes the tap at the next sector's first group, as `Initial taps`_ says. A read returns the tap as the FIR last used it. Between sectors that is the value the next sector starts from, unless a write is pending. A read during a sector returns the taps of a group of that sector.
+A write of ``TAP[i]`` makes the written value pending for tap i. It replaces an earlier pending value of the same tap. The next first beat that takes a slot captures every pending value and clears them, and the captured values become taps when that sector starts, as `Initial taps`_ says. Up to four captured sets can wait for their sectors to start. While four wait, a ``TAP`` write waits (``pready_o`` low) until the oldest of them has started, which takes a few tens of cycles at most.
+
+A read returns the tap as the FIR last used it. Between sectors that is the value the next sector starts from, unless values were captured for it. A read during a sector returns the taps of a group of that sector.
 
 Requests that meet
 ------------------
 
 * A register write during a sector changes nothing of that sector. It takes effect from the next sector's first beat, which captures it. A write in the same cycle as a first beat is captured by that sector.
 * A ``RATIO`` write between two first beats cancels the frequency carry into the second sector, whatever the value written.
-* A ``TAP[i]`` write meets the LMS only at a sector's first group, where the pending value wins over the value the LMS left.
+* A ``TAP[i]`` write is captured by the next first beat and meets the LMS only when that sector starts, where the captured value wins over the value the LMS left. A write in the same cycle as a first beat is captured by that sector.
 * ``CMD.CLEAR_COUNTS`` in the same cycle as a counted event clears the counter, and the event is not counted.
 * A ``STATUS`` write of 1 in the same cycle as the event that sets the bit leaves the bit set.
 * A report and a read of a readout in the same cycle: the read returns the value before the report.
