@@ -4,18 +4,46 @@
 SHELL := /bin/bash
 
 # Design
-TOP := bhr_ddnp
-RTL_LIST := rtl/bhr_ddnp.f
+# The repository holds two blocks, the detector and the equalizer, each with its own top and
+# file list. TOP picks the block that lint, elab and synth work on, and a module of the
+# equalizer (bhr_jeq_*) selects the equalizer's list. Left at its default, lint and elab cover
+# both blocks.
+DDNP_TOP := bhr_ddnp
+DDNP_RTL_LIST := rtl/bhr_ddnp.f
+DDNP_MACROS := fakeregfile_64x64
+DDNP_MODELS := $(sort $(wildcard dv/models/*.sv))
+JEQ_TOP := bhr_jeq
+JEQ_RTL_LIST := rtl/bhr_jeq.f
+TOP := $(DDNP_TOP)
 INCLUDES := rtl/lib
-MACROS := fakeregfile_64x64
-MODELS := $(sort $(wildcard dv/models/*.sv))
+jeq_module = $(filter bhr_jeq bhr_jeq_%,$(1))
+ifeq ($(call jeq_module,$(TOP)),)
+RTL_LIST := $(DDNP_RTL_LIST)
+MACROS := $(DDNP_MACROS)
+MODELS := $(DDNP_MODELS)
+else
+RTL_LIST := $(JEQ_RTL_LIST)
+MACROS :=
+MODELS :=
+endif
+BLOCK_TOPS := $(if $(filter command line,$(origin TOP)),$(TOP),$(DDNP_TOP) $(JEQ_TOP))
 WAIVERS := rtl/lint_waivers.vlt
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.vlt
 SV_FILES = $(sort $(shell find rtl dv -name '*.sv'))
 
 # Modules of the design, which start from a random state in simulation
-RTL_MODULES = $(filter-out %_pkg,$(basename $(notdir $(filter %.sv,$(shell \
-  sed -e 's://.*::' $(RTL_LIST) 2>/dev/null)))))
+list_modules = $(filter-out %_pkg,$(basename $(notdir $(filter %.sv,$(shell \
+  sed -e 's://.*::' $(1) 2>/dev/null)))))
+RTL_MODULES = $(call list_modules,$(RTL_LIST))
+
+# Testbenches
+# A testbench is built from its file list dv/*/NAME.f or dv/jeq/*/NAME.f. One under dv/jeq/
+# tests the equalizer and is built with its list, every other one with the detector's.
+bench_list = $(firstword $(wildcard dv/*/$(1).f dv/jeq/*/$(1).f))
+jeq_bench = $(filter dv/jeq/%,$(call bench_list,$(1)))
+bench_rtl_list = $(if $(call jeq_bench,$(1)),$(JEQ_RTL_LIST),$(DDNP_RTL_LIST))
+bench_models = $(if $(call jeq_bench,$(1)),,$(DDNP_MODELS))
+bench_modules = $(call list_modules,$(call bench_rtl_list,$(1)))
 
 # Run settings
 BUILD := build
@@ -37,6 +65,12 @@ MUTANT_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 include dv/unit.mk
+# The equalizer's lists add entries of the same form to JEQ_TESTS and JEQ_UNIT_TESTS. They are
+# optional only while the block is being built.
+JEQ_TESTS :=
+JEQ_UNIT_TESTS :=
+-include dv/jeq/tests.mk
+-include dv/jeq/unit.mk
 
 ifeq ($(filter $(SIM),$(SIMULATORS)),)
 $(error SIM=$(SIM) is not one of: $(SIMULATORS))
@@ -47,7 +81,7 @@ empty :=
 space := $(empty) $(empty)
 
 # Fields of a test entry name:tbtop:plusargs
-ALL_TESTS := $(strip $(TESTS) $(UNIT_TESTS))
+ALL_TESTS := $(strip $(TESTS) $(UNIT_TESTS) $(JEQ_TESTS) $(JEQ_UNIT_TESTS))
 test_fields = $(subst :, ,$(1))
 test_name = $(word 1,$(call test_fields,$(1)))
 test_top = $(word 2,$(call test_fields,$(1)))
@@ -57,7 +91,7 @@ TEST_NAMES := $(foreach test,$(ALL_TESTS),$(call test_name,$(test)))
 TEST_TOPS := $(sort $(foreach test,$(ALL_TESTS),$(call test_top,$(test))))
 
 ifneq ($(words $(TEST_NAMES)),$(words $(sort $(TEST_NAMES))))
-$(error a test name is listed twice in dv/tests.mk or dv/unit.mk)
+$(error a test name is listed twice in the test lists of dv/)
 endif
 
 SIM_DIR := $(BUILD)/sim/$(SIM)$(if $(COVERAGE),-coverage)
@@ -65,15 +99,17 @@ TEST_DIR := $(BUILD)/test/$(SIM)$(if $(COVERAGE),-coverage)
 COVERAGE_DIR := $(BUILD)/coverage
 
 .PHONY: help lint lint-verilator lint-slang lint-format lint-header format elab test regress \
+  lint-verilator-block lint-slang-block elab-block \
   coverage formal formal-full formal-proofs formal-proofs-full formal-sim mutants probe study \
   accuracy accuracy-long adaptation synth pnr versions clean FORCE \
   equiv equiv-stages gatesim gatereset gate-netlist
 
 help:
 	@echo "Targets:"
-	@echo "  lint        Verilator -Wall, slang, the Verible format check and the register header"
+	@echo "  lint        Verilator -Wall, slang, the Verible format check and the register headers"
 	@echo "  elab        synthesis elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "  test        every test of dv/tests.mk and dv/unit.mk (SIM=$(SIM), JOBS=$(JOBS))"
+	@echo "              (lint and elab cover $(BLOCK_TOPS), or the block of TOP)"
+	@echo "  test        every test of dv/tests.mk, dv/unit.mk and dv/jeq/*.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  regress     the all-features regression on SEEDS seeds from REGRESS_FIRST_SEED"
 	@echo "  coverage    the tests under Verilator: lines, branches and cover points of the design"
@@ -87,7 +123,8 @@ help:
 	@echo "  adaptation  adaptation figures of the RTL (ADAPTATION_ARGS)"
 	@echo "  format      reformat rtl/ and dv/ in place"
 	@echo "  versions    print the tool versions"
-	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth"
+	@echo "  synth       synthesis of $(TOP) at the slow corner into $(BUILD)/synth (TOP=bhr_jeq or a"
+	@echo "              bhr_jeq_* unit for the equalizer)"
 	@echo "  pnr         layout of UNIT (PARAMS) or of every unit of PNR_LIST, at both corners"
 	@echo "  equiv       equivalence of the routed UNIT (PARAMS) or of every unit of EQUIV_LIST"
 	@echo "  gatesim     one top-level test on the synthesized netlist"
@@ -97,11 +134,22 @@ help:
 # Lint
 lint: lint-verilator lint-slang lint-format lint-header
 
-lint-verilator: $(RTL_LIST)
+# Each block is linted by a make of its own, which selects its list from TOP
+run_blocks = status=0; for top in $(BLOCK_TOPS); do \
+  $(MAKE) --no-print-directory $(1) TOP=$$top || status=1; \
+  done; exit $$status
+
+lint-verilator:
+	@$(call run_blocks,lint-verilator-block)
+
+lint-verilator-block: $(RTL_LIST)
 	@echo "Verilator lint of $(TOP)"
 	$(lint_verilator_cmd)
 
-lint-slang: $(RTL_LIST)
+lint-slang:
+	@$(call run_blocks,lint-slang-block)
+
+lint-slang-block: $(RTL_LIST)
 	@echo "slang lint of $(TOP)"
 	$(lint_slang_cmd)
 
@@ -119,21 +167,24 @@ format:
 	$(format_fix_cmd) $(SV_FILES)
 
 # Elaboration
-elab: $(RTL_LIST)
+elab:
+	@$(call run_blocks,elab-block)
+
+elab-block: $(RTL_LIST)
 	@mkdir -p $(BUILD)/elab
 	@echo "Elaborating $(TOP) for synthesis"
-	@set -o pipefail; $(elab_cmd) 2>&1 | tee $(BUILD)/elab/elab.log
+	@set -o pipefail; $(elab_cmd) 2>&1 | tee $(BUILD)/elab/$(TOP).log
 
 # Testbench builds
 # A build always records its outcome, so that the tests of the other testbenches still run.
-$(SIM_DIR)/%/build.status: $(RTL_LIST) FORCE
+$(SIM_DIR)/%/build.status: $(DDNP_RTL_LIST) $(JEQ_RTL_LIST) FORCE
 	@mkdir -p $(@D)
 	@echo "Building $* ($(SIM))"
-	@lists=($(wildcard dv/*/$*.f)); \
+	@lists=($(wildcard dv/*/$*.f dv/jeq/*/$*.f)); \
 	if [ $${#lists[@]} -ne 1 ]; then \
-	  echo "no single file list dv/*/$*.f" > $@; \
-	  echo "FAIL  build of $*: no single file list dv/*/$*.f"; \
-	elif $(call sim_build_$(SIM),$*,$(@D),$(firstword $(wildcard dv/*/$*.f))) \
+	  echo "no single file list dv/*/$*.f or dv/jeq/*/$*.f" > $@; \
+	  echo "FAIL  build of $*: no single file list dv/*/$*.f or dv/jeq/*/$*.f"; \
+	elif $(call sim_build_$(SIM),$*,$(@D),$(call bench_list,$*)) \
 	    > $(@D)/build.log 2>&1; then \
 	  echo ok > $@; \
 	else \
@@ -148,7 +199,7 @@ $(TEST_DIR)/$(1).result: $(SIM_DIR)/$(2)/build.status FORCE
 	@mkdir -p $(TEST_DIR)
 	@tools/run_test.sh $(1) $(SIM_DIR)/$(2)/build.status $(TEST_DIR)/$(1).log $$@ \
 	  $(TEST_TIMEOUT) '$(sim_fail_re_$(SIM))' -- \
-	  $(call sim_run_$(SIM),$(2),$(SIM_DIR)/$(2),$(wildcard dv/*/$(2).f),$(3),$(abspath \
+	  $(call sim_run_$(SIM),$(2),$(SIM_DIR)/$(2),$(call bench_list,$(2)),$(3),$(abspath \
 	  $(TEST_DIR)/$(1).dat))
 endef
 $(foreach test,$(ALL_TESTS),$(eval $(call test_rule,$(call test_name,$(test)),$(call \
@@ -178,7 +229,7 @@ summarize = pass=0; fail=0; \
 
 test: $(RTL_LIST)
 ifeq ($(TEST_NAMES),)
-	@echo "No test is listed in dv/tests.mk or dv/unit.mk"
+	@echo "No test is listed in the test lists of dv/"
 	@echo "0 passed, 0 failed"
 	@exit 1
 else
@@ -486,11 +537,18 @@ gatereset: gate-netlist
 # Synthesis
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_BLACKBOXES ?=
-synth: SYNTH_SDC := syn/constraints.sdc
-synth: SYNTH_RESET := rst_ni
-synth: SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu pattern=bhr_bmu_pattern \
+DDNP_SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu pattern=bhr_bmu_pattern \
   lane_acs=bhr_lane_acs lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math \
   coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
+# The equalizer's units; one of them given as TOP is built whole
+JEQ_SYNTH_UNITS := intake=bhr_jeq_intake timing=bhr_jeq_timing interp=bhr_jeq_interp \
+  fir=bhr_jeq_fir vit=bhr_jeq_vit lms=bhr_jeq_lms frame=bhr_jeq_frame cfg=bhr_jeq_cfg \
+  csr=bhr_jeq_csr
+JEQ_SYNTH_SDC := syn/jeq_constraints.sdc
+synth: SYNTH_SDC := $(if $(call jeq_module,$(TOP)),$(JEQ_SYNTH_SDC),syn/constraints.sdc)
+synth: SYNTH_RESET := rst_ni
+synth: SYNTH_UNITS := $(if $(call jeq_module,$(TOP)),$(if $(filter $(JEQ_TOP),$(TOP)),$(strip \
+  $(JEQ_SYNTH_UNITS))),$(DDNP_SYNTH_UNITS))
 # Every unit keeps the ports of its source, so that its netlist can be checked and simulated
 # alone. A unit synthesized alone (SYNTH_UNITS empty) is built whole.
 synth: SYNTH_KEEP = $(foreach unit,$(SYNTH_UNITS),$(lastword $(subst =, ,$(unit))))

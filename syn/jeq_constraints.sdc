@@ -1,0 +1,46 @@
+# bihamr-DDNP equalizer timing constraints
+
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
+set clock_period 1562
+
+# Clock
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# Clock uncertainty
+# The clock is taken as ideal until clock tree synthesis, so the jitter of the sample clock's
+# divider and the skew left by the tree are held back from every path here: 25 ps of the period
+# for setup, and 10 ps of margin for hold.
+set_clock_uncertainty -setup 25 [get_clocks clk_i]
+set_clock_uncertainty -hold 10 [get_clocks clk_i]
+
+# Port budgets
+# The neighbours are taken to launch and capture every port in a flop of their own, with some
+# logic and a wire between that flop and our pin. They get 30% of the period on each side, so
+# that a register-to-register path through one of our ports still has 70% of the period inside
+# the block. The minimum values are for the hold checks after clock tree synthesis. An input
+# changes no earlier than 5% of the period after the edge (the neighbour's fastest flop and
+# wire), and an output must hold for 5% of the period after the edge (the neighbour's hold time
+# and the skew between the two clock trees).
+set input_max [expr {0.30 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {-0.05 * $clock_period}]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+
+set_input_delay -clock clk_i -max $input_max $data_inputs
+set_input_delay -clock clk_i -min $input_min $data_inputs
+set_output_delay -clock clk_i -max $output_max [all_outputs]
+set_output_delay -clock clk_i -min $output_min [all_outputs]
+
+# Asynchronous reset
+# In the whole block rst_ni reaches only the clear pins of the reset synchronizer, whose two
+# flops take the metastable release, so no recovery or removal check from the port means
+# anything. A unit synthesized alone gets the synchronized reset on rst_ni, and there the port
+# stays timed like any other input. The design name is a plain string in OpenROAD and an object
+# in synthesis.
+set design_name [current_design]
+catch {set design_name [get_name $design_name]}
+if {$design_name eq "bhr_jeq"} {
+  set_false_path -from [get_ports rst_ni]
+}
