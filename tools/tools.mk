@@ -16,6 +16,8 @@ TOOL_THREADS ?= 2
 # Design inputs, as the Makefile sets them
 INCLUDE_FLAGS = $(addprefix -I,$(INCLUDES))
 DESIGN_SOURCES = $(INCLUDE_FLAGS) -f $(RTL_LIST) $(MODELS)
+# The design of a testbench, from the block that the Makefile finds for it. Argument: testbench.
+bench_sources = $(INCLUDE_FLAGS) -f $(call bench_rtl_list,$(1)) $(call bench_models,$(1))
 
 # Lint
 lint_verilator_cmd = $(VERILATOR) --lint-only -Wall $(INCLUDE_FLAGS) --top-module $(TOP) \
@@ -37,9 +39,10 @@ elab_cmd = TMPDIR=/tmp $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
 
 # The team simulator compiles as it runs, so its build step only elaborates.
 # The design modules start from a random state and the testbench from X.
-sim_build_poppy = $(POPPY) sim --lint-only --top $(1) $(DESIGN_SOURCES) -f $(3)
+sim_build_poppy = $(POPPY) sim --lint-only --top $(1) $(call bench_sources,$(1)) -f $(3)
 sim_run_poppy = $(POPPY) sim --threads 1 --seed $(SEED) --two-state=random:$(SEED) \
-  $(addprefix --two-state-module ,$(RTL_MODULES)) --top $(1) $(DESIGN_SOURCES) -f $(3) $(4)
+  $(addprefix --two-state-module ,$(call bench_modules,$(1))) --top $(1) \
+  $(call bench_sources,$(1)) -f $(3) $(4)
 sim_fail_re_poppy := ^(ERROR|FATAL):
 
 VERILATOR_BUILD_JOBS ?= $(TOOL_THREADS)
@@ -51,7 +54,7 @@ sim_build_verilator = $(VERILATOR) --binary --timing --assert --x-initial unique
   --x-assign unique -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VERILATOR_BUILD_JOBS) \
   -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT)' \
   $(if $(COVERAGE),$(VERILATOR_COVERAGE_FLAGS)) --Mdir $(2) -o simv --top-module $(1) \
-  $(DESIGN_SOURCES) -f $(3)
+  $(call bench_sources,$(1)) -f $(3)
 sim_run_verilator = $(2)/simv +verilator+rand+reset+2 +verilator+seed+$(SEED) \
   $(if $(COVERAGE),+verilator+coverage+file+$(5)) $(4)
 sim_fail_re_verilator := %(Error|Fatal)
