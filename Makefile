@@ -160,8 +160,9 @@ lint-format:
 	done; exit $$status
 
 lint-header:
-	@echo "Register header against the specification"
+	@echo "Register headers against the specifications"
 	$(PYTHON) sw/gen_regs.py --check
+	$(PYTHON) sw/gen_jeq_regs.py --check
 
 format:
 	$(format_fix_cmd) $(SV_FILES)
