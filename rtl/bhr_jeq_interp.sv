@@ -26,21 +26,17 @@ module bhr_jeq_interp
   localparam int unsigned LaneSpread = 4;
   localparam int unsigned Span = LaneSpread + INTERP_TAPS;
   localparam int unsigned ProductWidth = SAMPLE_W + COEF_W;
-  localparam int unsigned PairWidth = ProductWidth + 1;
-  localparam int unsigned Pairs = INTERP_TAPS / 2;
-  localparam int unsigned SumWidth = PairWidth + $clog2(Pairs);
+  localparam int unsigned SumWidth = ProductWidth + $clog2(INTERP_TAPS);
   localparam int unsigned RoundShift = COEF_FRAC - U_FRAC;
   localparam logic signed [SumWidth-1:0] RoundHalf = SumWidth'(1 << (RoundShift - 1));
 
   typedef jeq_out_t [INTERP_TAPS-1:0] taps_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef coef_t [INTERP_TAPS-1:0] coefs_t;
-  typedef logic signed [PairWidth-1:0] pair_t;
-  typedef pair_t [Pairs-1:0] pairs_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
 
   `BHR_ASSERT_INIT(ReaderInRange_A, Reader < READERS)
   `BHR_ASSERT_INIT(SumFitsU_A, SumWidth - RoundShift >= U_W)
-  `BHR_ASSERT_INIT(EvenTaps_A, Pairs * 2 == INTERP_TAPS)
 
   jeq_instants_t instants;
   jeq_out_t [WINDOW_DEPTH-1:0] window;
@@ -95,17 +91,19 @@ module bhr_jeq_interp
     end
   end
 
-  // Multiply and add in pairs
-  pairs_t [LANES-1:0] pairs_d, pairs_q;
+  // Multiply, sum and round
+  sum_t [LANES-1:0] sum;
+  jeq_u_lanes_t u_d, u_q;
   jeq_hdr_t hdr2_q;
   jeq_end_t end2_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int pair = 0; pair < Pairs; pair++) begin
-        pairs_d[lane][pair] = PairWidth'(coefs_q[lane][2*pair] * taps_q[lane][2*pair])
-            + PairWidth'(coefs_q[lane][2*pair+1] * taps_q[lane][2*pair+1]);
+      sum[lane] = RoundHalf;
+      for (int tap = 0; tap < INTERP_TAPS; tap++) begin
+        sum[lane] = sum[lane] + SumWidth'(coefs_q[lane][tap] * taps_q[lane][tap]);
       end
+      u_d[lane] = U_W'(sum[lane] >>> RoundShift);
     end
   end
 
@@ -120,44 +118,13 @@ module bhr_jeq_interp
   always_ff @(posedge clk_i) begin
     end2_q <= end1_q;
     if (hdr1_q.valid && !hdr1_q.last) begin
-      pairs_q <= pairs_d;
-    end
-  end
-
-  // Sum and round
-  logic signed [LANES-1:0][SumWidth-1:0] sum;
-  jeq_u_lanes_t u_d, u_q;
-  jeq_hdr_t hdr3_q;
-  jeq_end_t end3_q;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      sum[lane] = RoundHalf;
-      for (int pair = 0; pair < Pairs; pair++) begin
-        sum[lane] = sum[lane] + SumWidth'(pairs_q[lane][pair]);
-      end
-      u_d[lane] = U_W'(sum[lane] >>> RoundShift);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr3_q <= '0;
-    end else begin
-      hdr3_q <= hdr2_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    end3_q <= end2_q;
-    if (hdr2_q.valid && !hdr2_q.last) begin
       u_q <= u_d;
     end
   end
 
-  assign hdr_o = hdr3_q;
+  assign hdr_o = hdr2_q;
   assign u_o   = u_q;
-  assign end_o = end3_q;
+  assign end_o = end2_q;
 
   // Check the instants and the result range
   `BHR_ASSERT_KNOWN(ValidKnown_A, hdr_i.valid)
@@ -171,7 +138,7 @@ module bhr_jeq_interp
     `BHR_ASSERT(LaneSpread_A, read |-> offset[lane] <= WINDOW_ADDR_W'(LaneSpread))
     `BHR_ASSERT(ZerosBound_A, read |-> instants[lane].zeros <= 4'(INTERP_TAPS))
     `BHR_ASSERT(UFits_A,
-                hdr2_q.valid && !hdr2_q.last |-> rounded == (SumWidth - RoundShift)'(u_d[lane]))
+                hdr1_q.valid && !hdr1_q.last |-> rounded == (SumWidth - RoundShift)'(u_d[lane]))
   end
   `BHR_ASSERT(LanesInOrder_A, read |-> offset[1] <= offset[2] && offset[2] <= offset[3])
 
