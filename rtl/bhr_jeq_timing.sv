@@ -50,8 +50,14 @@ module bhr_jeq_timing
   localparam logic [PERIOD_W-1:0] PeriodOne = PERIOD_W'(1 << POS_FRAC);
   localparam logic [ADVANCE_W-1:0] AdvanceMin = ADVANCE_MIN;
   localparam logic [ADVANCE_W-1:0] AdvanceMax = ADVANCE_MAX;
+  localparam logic signed [FreqRawWidth-1:0] FreqRawMax = FreqRawWidth'(FREQ_MAX);
+  localparam logic signed [AdvanceRawWidth-1:0] AdvanceRawMin = AdvanceRawWidth'(ADVANCE_MIN);
+  localparam logic signed [AdvanceRawWidth-1:0] AdvanceRawMax = AdvanceRawWidth'(ADVANCE_MAX);
   localparam logic signed [IndexWidth-1:0] LastTap = IndexWidth'(INTERP_TAPS - 1);
   localparam logic signed [IndexWidth-1:0] TapsAll = IndexWidth'(INTERP_TAPS);
+  // Lane 0 moves by the advance, at least four samples, less the drop of the period, at most
+  // a quarter sample.
+  localparam logic signed [IndexWidth-1:0] TapStep = IndexWidth'(LANES - 1);
 
   typedef logic signed [OffsetWidth-1:0] offset_t;
   typedef logic signed [SumWidth-1:0] position_t;
@@ -127,7 +133,7 @@ module bhr_jeq_timing
     for (int reader = 0; reader < READERS; reader++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         offsets[reader][lane] = offset_t'((lane + 1) * period) - offset_t'(
-            {constants.delay[reader] + SKEW_W'(INTERP_LEAD), POS_FRAC'(0)});
+            {(SKEW_W + 1)'(constants.delay[reader]) + (SKEW_W + 1)'(INTERP_LEAD), POS_FRAC'(0)});
         if (reader == 1) begin
           offsets[reader][lane] = offsets[reader][lane]
               + offset_t'({constants.r2_frac, (POS_FRAC - PHASE_W)'(0)});
@@ -150,14 +156,18 @@ module bhr_jeq_timing
     logic signed [FreqRawWidth-1:0] freq_raw;
     error_t integral;
 
-    integral = apply ? error >>> ki : '0;
-    freq_raw = FreqRawWidth'($signed({1'b0, freq})) - FreqRawWidth'(integral);
-    lead.proportional = apply ? error >>> kp : '0;
+    integral = '0;
+    lead.proportional = '0;
+    if (apply) begin
+      integral = error >>> ki;
+      lead.proportional = error >>> kp;
+    end
+    freq_raw   = FreqRawWidth'($signed({1'b0, freq})) - FreqRawWidth'(integral);
     lead.clamp = 1'b0;
     if (freq_raw < 0) begin
       lead.freq  = '0;
       lead.clamp = 1'b1;
-    end else if (freq_raw > FreqRawWidth'(FreqMax)) begin
+    end else if (freq_raw > FreqRawMax) begin
       lead.freq  = FreqMax;
       lead.clamp = 1'b1;
     end else begin
@@ -172,15 +182,16 @@ module bhr_jeq_timing
     step_t step;
     logic signed [AdvanceRawWidth-1:0] advance_raw;
 
-    step.index  = index;
-    step.freq   = lead.freq;
-    step.clamp  = lead.clamp;
+    step.index = index;
+    step.freq = lead.freq;
+    step.clamp = lead.clamp;
     step.period = period_of(lead.freq);
-    advance_raw = AdvanceRawWidth'({step.period, 2'b00}) - AdvanceRawWidth'(lead.proportional);
-    if (advance_raw < AdvanceRawWidth'(AdvanceMin)) begin
+    advance_raw = AdvanceRawWidth'($signed({1'b0, step.period, 2'b00})) -
+        AdvanceRawWidth'(lead.proportional);
+    if (advance_raw < AdvanceRawMin) begin
       step.advance = AdvanceMin;
       step.clamp   = 1'b1;
-    end else if (advance_raw > AdvanceRawWidth'(AdvanceMax)) begin
+    end else if (advance_raw > AdvanceRawMax) begin
       step.advance = AdvanceMax;
       step.clamp   = 1'b1;
     end else begin
@@ -488,11 +499,11 @@ module bhr_jeq_timing
     // Reads stay between the oldest held sample and the newest written one
     `BHR_ASSERT(LastTapHeld_A, place |-> tap_index[reader][LANES-1] + LastTap < count)
     `BHR_ASSERT(SpanInWindow_A,
-                place |-> count - (tap_index[reader][0] < 0 ? '0 :
+                place |-> count - (tap_index[reader][0] < 0 ? index_t'(0) :
                 tap_index[reader][0]) <= IndexWidth'(WINDOW_DEPTH))
-    `BHR_ASSERT(InstantsForward_A,
-                place && step_q.index != '0 |-> tap_index[reader][0] >=
-                tap_first_q[reader] + IndexWidth'(LANES))
+    `BHR_ASSERT(
+        InstantsForward_A,
+        place && step_q.index != '0 |-> tap_index[reader][0] >= tap_first_q[reader] + TapStep)
   end
   // A mark counts for the frequency carry only if it arrives before group g + D is placed.
   `BHR_ASSERT(
