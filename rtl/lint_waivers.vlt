@@ -6,3 +6,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/bhr_ram_1r1w.sv" -match "*rdata_padd
 // The last stage shifts on the clock and drives the asynchronous resets downstream. The
 // disable condition of every assertion also counts as a synchronous use of that reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/bhr_rst_sync.sv" -match "*sync_q*"
+
+// A unit of the equalizer linted alone uses only part of its package.
+lint_off -rule UNUSEDPARAM -file "*rtl/bhr_jeq_pkg.sv"
