@@ -28,7 +28,7 @@ module bhr_jeq_vit
   localparam int unsigned Pairs = STATES * (STATES - 1) / 2;
   localparam int unsigned GapWidth = BRANCH_W + 1;
   // Stages from the input to the metric loop, and to the decisions it gives
-  localparam int unsigned LoopStage = 4;
+  localparam int unsigned LoopStage = 3;
   localparam int unsigned DecideStage = LoopStage + 1;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueAddrWidth = $clog2(QueueDepth);

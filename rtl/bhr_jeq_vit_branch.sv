@@ -82,9 +82,9 @@ module bhr_jeq_vit_branch
 
   // Path sums
   // From state p = {b[-1], b[-2]} over path i = {b[1], b[0]} to state s = {b[3], b[2]}.
-  path_sum_t [STATES-1:0][STATES-1:0][STATES-1:0] path_sum_q;
+  path_sum_t [STATES-1:0][STATES-1:0][STATES-1:0] path_sum;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int unsigned source = 0; source < STATES; source++) begin
       for (int unsigned path = 0; path < STATES; path++) begin
         for (int unsigned state = 0; state < STATES; state++) begin
@@ -96,7 +96,7 @@ module bhr_jeq_vit_branch
           pattern1 = {path[1], path[0], source[1]};
           pattern2 = {state[0], path[1], path[0]};
           pattern3 = {state[1], state[0], path[1]};
-          path_sum_q[source][path][state] <= PathWidth'(cost_q[0][pattern0]) +
+          path_sum[source][path][state] = PathWidth'(cost_q[0][pattern0]) +
               PathWidth'(cost_q[1][pattern1]) + PathWidth'(cost_q[2][pattern2]) +
               PathWidth'(cost_q[3][pattern3]);
         end
@@ -105,6 +105,7 @@ module bhr_jeq_vit_branch
   end
 
   // Pair minima, the lowest path index on a tie
+  // The path sums and their compares fit one cycle together.
   logic [STATES-1:0][STATES-1:0][BRANCH_W-1:0] branch_q;
   logic [STATES-1:0][STATES-1:0][1:0] path_q;
 
@@ -117,8 +118,8 @@ module bhr_jeq_vit_branch
         logic [1:0] best_path;
         for (int unsigned low = 0; low < STATES; low++) begin
           for (int unsigned high = low + 1; high < STATES; high++) begin
-            beats[pair_index(low, high)] = path_sum_q[source][low][state] <=
-                path_sum_q[source][high][state];
+            beats[pair_index(low, high)] = path_sum[source][low][state] <=
+                path_sum[source][high][state];
           end
         end
         minimum   = '0;
@@ -132,7 +133,7 @@ module bhr_jeq_vit_branch
               best[path] &= beats[pair_index(path, other)];
             end
           end
-          minimum |= best[path] ? path_sum_q[source][path][state] : '0;
+          minimum |= best[path] ? path_sum[source][path][state] : '0;
           best_path |= best[path] ? 2'(path) : 2'd0;
         end
         branch_q[source][state] <= minimum;
