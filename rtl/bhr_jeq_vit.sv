@@ -28,7 +28,7 @@ module bhr_jeq_vit
   localparam int unsigned Pairs = STATES * (STATES - 1) / 2;
   localparam int unsigned GapWidth = BRANCH_W + 1;
   // Stages from the input to the metric loop, and to the decisions it gives
-  localparam int unsigned LoopStage = 3;
+  localparam int unsigned LoopStage = 2;
   localparam int unsigned DecideStage = LoopStage + 1;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueAddrWidth = $clog2(QueueDepth);
@@ -227,8 +227,7 @@ module bhr_jeq_vit
       if (release_head) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q <= count_q + (QueueAddrWidth + 1)'(hdr_i.valid) -
-          (QueueAddrWidth + 1)'(release_head);
+      count_q <= count_q + (QueueAddrWidth + 1)'(hdr_i.valid) - (QueueAddrWidth + 1)'(release_head);
       ended_q <= ended_q + (QueueAddrWidth + 1)'(end_passed) -
           (QueueAddrWidth + 1)'(release_head && !head_group);
     end
@@ -273,10 +272,10 @@ module bhr_jeq_vit
   `BHR_ASSERT(TargetKnown_A, in_group |-> !$isunknown({cfg_i.g0, cfg_i.g1, cfg_i.g2}))
 
   // Check the queue never overflows, and that a decision lands on a waiting group of its sector
-  `BHR_ASSERT(QueueRoom_A, hdr_i.valid |-> count_q < (QueueAddrWidth + 1)'(QueueDepth) ||
-                                           release_head)
-  `BHR_ASSERT(DecisionTarget_A, decide_now |-> !ready_q[decide.decided_ptr] &&
-                                              !queue_q[decide.decided_ptr].hdr.last)
+  `BHR_ASSERT(QueueRoom_A,
+              hdr_i.valid |-> count_q < (QueueAddrWidth + 1)'(QueueDepth) || release_head)
+  `BHR_ASSERT(DecisionTarget_A,
+              decide_now |-> !ready_q[decide.decided_ptr] && !queue_q[decide.decided_ptr].hdr.last)
   `BHR_ASSERT(EndedWithinQueue_A, ended_q <= count_q)
 
 `ifndef SYNTHESIS
@@ -297,18 +296,17 @@ module bhr_jeq_vit
     end
   end
 
-  `BHR_ASSERT(OutputInOrder_A, decision_q.hdr.valid && out_open_q |->
-                               decision_q.hdr.slot == out_slot_q &&
-                               decision_q.hdr.index == out_next_q)
-  `BHR_ASSERT(OutputStartsSector_A, decision_q.hdr.valid && !out_open_q && !decision_q.hdr.last
-                                    |-> decision_q.hdr.index == '0)
-  `BHR_ASSERT(DecidedAreGroups_A, decision_q.hdr.valid && decision_q.decided |->
-                                  !decision_q.hdr.last)
-  `BHR_ASSERT(DecisionTargetIndex_A, decide_now |->
-                                     queue_q[decide.decided_ptr].hdr.index +
-                                     GROUP_W'(DECISION_GROUPS) ==
-                                     queue_q[decide.decided_ptr + queue_ptr_t'(DECISION_GROUPS)]
-                                     .hdr.index)
+  `BHR_ASSERT(
+      OutputInOrder_A,
+      decision_q.hdr.valid && out_open_q |-> decision_q.hdr.slot == out_slot_q && decision_q.hdr.index == out_next_q)
+  `BHR_ASSERT(
+      OutputStartsSector_A,
+      decision_q.hdr.valid && !out_open_q && !decision_q.hdr.last |-> decision_q.hdr.index == '0)
+  `BHR_ASSERT(DecidedAreGroups_A,
+              decision_q.hdr.valid && decision_q.decided |-> !decision_q.hdr.last)
+  `BHR_ASSERT(
+      DecisionTargetIndex_A,
+      decide_now |-> queue_q[decide.decided_ptr].hdr.index + GROUP_W'(DECISION_GROUPS) == queue_q[decide.decided_ptr+queue_ptr_t'(DECISION_GROUPS)].hdr.index)
 `endif
 
 endmodule

@@ -91,12 +91,11 @@ module bhr_jeq_vit_acs
           logic [MetricWidth-1:0] decision;
           int unsigned pair;
           pair = pair_index(low, high);
-          decision = metric_q[high] + ~metric_q[low] +
-              MetricWidth'($signed(gap_i[state][pair]));
+          decision = metric_q[high] + ~metric_q[low] + MetricWidth'($signed(gap_i[state][pair]));
           beats[pair] = !decision[MetricWidth-1];
         end
       end
-      loop_winner[state] = pick(beats);
+      loop_winner[state]  = pick(beats);
       start_winner[state] = pick(start_beats_i[state]);
     end
   end
@@ -167,8 +166,9 @@ module bhr_jeq_vit_acs
         for (int unsigned other = source + 1; other < STATES; other++) begin
           gap = metric_gap(candidate[state][other], candidate[state][source]);
           compare_within &= gap <= CompareBound && gap >= -CompareBound;
-          compare_within &= int'($signed(gap_i[state][pair_index(source, other)])) ==
-              int'(branch_i[other][state]) - int'(branch_i[source][state]) + 1;
+          compare_within &= int'($signed(
+              gap_i[state][pair_index(source, other)]
+          )) == int'(branch_i[other][state]) - int'(branch_i[source][state]) + 1;
         end
       end
     end

@@ -104,26 +104,24 @@ module bhr_jeq_vit_branch
     end
   end
 
-  // Pair minima, the lowest path index on a tie
-  // The path sums and their compares fit one cycle together.
-  logic [STATES-1:0][STATES-1:0][BRANCH_W-1:0] branch_q;
-  logic [STATES-1:0][STATES-1:0][1:0] path_q;
+  // Pair minima, the lowest path index on a tie, and the branch-cost differences
+  // The path sums, their compares and the differences of the minima fit one cycle together.
+  logic [STATES-1:0][STATES-1:0][BRANCH_W-1:0] branch;
+  logic [STATES-1:0][STATES-1:0][1:0] best_path;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int unsigned source = 0; source < STATES; source++) begin
       for (int unsigned state = 0; state < STATES; state++) begin
-        logic [Pairs-1:0] beats;
+        logic [ Pairs-1:0] beats;
         logic [STATES-1:0] best;
-        logic [BRANCH_W-1:0] minimum;
-        logic [1:0] best_path;
         for (int unsigned low = 0; low < STATES; low++) begin
           for (int unsigned high = low + 1; high < STATES; high++) begin
             beats[pair_index(low, high)] = path_sum[source][low][state] <=
                 path_sum[source][high][state];
           end
         end
-        minimum   = '0;
-        best_path = '0;
+        branch[source][state] = '0;
+        best_path[source][state] = '0;
         for (int unsigned path = 0; path < STATES; path++) begin
           best[path] = 1'b1;
           for (int unsigned other = 0; other < STATES; other++) begin
@@ -133,31 +131,28 @@ module bhr_jeq_vit_branch
               best[path] &= beats[pair_index(path, other)];
             end
           end
-          minimum |= best[path] ? path_sum[source][path][state] : '0;
-          best_path |= best[path] ? 2'(path) : 2'd0;
+          branch[source][state] |= best[path] ? path_sum[source][path][state] : '0;
+          best_path[source][state] |= best[path] ? 2'(path) : 2'd0;
         end
-        branch_q[source][state] <= minimum;
-        path_q[source][state]   <= best_path;
       end
     end
   end
 
-  // Branch-cost differences for the metric loop
   logic [STATES-1:0][STATES-1:0][BRANCH_W-1:0] branch_out_q;
   logic [STATES-1:0][STATES-1:0][1:0] path_out_q;
   logic [STATES-1:0][Pairs-1:0][GapWidth-1:0] gap_q;
   logic [STATES-1:0][Pairs-1:0] start_beats_q;
 
   always_ff @(posedge clk_i) begin
-    branch_out_q <= branch_q;
-    path_out_q   <= path_q;
+    branch_out_q <= branch;
+    path_out_q   <= best_path;
     for (int unsigned state = 0; state < STATES; state++) begin
       for (int unsigned low = 0; low < STATES; low++) begin
         for (int unsigned high = low + 1; high < STATES; high++) begin
-          gap_q[state][pair_index(low, high)] <= GapWidth'(branch_q[high][state]) -
-              GapWidth'(branch_q[low][state]) + GapWidth'(1);
-          start_beats_q[state][pair_index(low, high)] <= branch_q[low][state] <=
-              branch_q[high][state];
+          gap_q[state][pair_index(
+              low, high
+          )] <= GapWidth'(branch[high][state]) - GapWidth'(branch[low][state]) + GapWidth'(1);
+          start_beats_q[state][pair_index(low, high)] <= branch[low][state] <= branch[high][state];
         end
       end
     end
