@@ -30,7 +30,7 @@ module bhr_jeq_fir
   localparam int unsigned SumWidth = ProductWidth + $clog2(TAPS_TOTAL);
   localparam int unsigned RoundShift = FIR_COEF_FRAC + U_FRAC - Y_FRAC;
   localparam int unsigned OutShift = RoundShift + Y_FRAC;
-  localparam int unsigned Stages = 3;
+  localparam int unsigned Stages = 2;
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -85,25 +85,9 @@ module bhr_jeq_fir
     end
   end
 
-  // Sum each reader's ten products, with the rounding of y on reader 1
-  sum_t [LANES-1:0][READERS-1:0] partial_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned reader = 0; reader < READERS; reader++) begin
-        sum_t total;
-        total = reader == 0 ? sum_t'(1 << (RoundShift - 1)) : '0;
-        for (int unsigned tap = 0; tap < FIR_TAPS; tap++) begin
-          total += sum_t'(product_q[lane][reader*FIR_TAPS+tap]);
-        end
-        partial_q[lane][reader] <= total;
-      end
-    end
-  end
-
-  // Round and saturate y and o from the same sum
+  // Sum the twenty products, then round and saturate y and o from the same sum
   // o = sat8((y + 8) >>> 4) equals sat8((sum + 32 + 512) >>> 10) for every sum, saturated y
-  // included, so both outputs come from one stage.
+  // included, so both outputs come from the sum at once.
   jeq_y_lanes_t   y_q;
   jeq_out_lanes_t out_q;
 
@@ -133,12 +117,16 @@ module bhr_jeq_fir
 
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      sum_t total;
-      total = partial_q[lane][0] + partial_q[lane][1];
-      y_q[lane] <= saturate_y(total);
-      out_q[lane] <= saturate_out(
-          partial_q[lane][0] + partial_q[lane][1] + sum_t'(1 << (OutShift - 1))
-      );
+      sum_t y_sum;
+      sum_t out_sum;
+      y_sum   = sum_t'(1 << (RoundShift - 1));
+      out_sum = sum_t'((1 << (RoundShift - 1)) + (1 << (OutShift - 1)));
+      for (int unsigned tap = 0; tap < TAPS_TOTAL; tap++) begin
+        y_sum += sum_t'(product_q[lane][tap]);
+        out_sum += sum_t'(product_q[lane][tap]);
+      end
+      y_q[lane]   <= saturate_y(y_sum);
+      out_q[lane] <= saturate_out(out_sum);
     end
   end
 
