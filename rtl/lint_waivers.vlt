@@ -9,3 +9,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/bhr_rst_sync.sv" -match "*sync_q*"
 
 // A unit of the equalizer linted alone uses only part of its package.
 lint_off -rule UNUSEDPARAM -file "*rtl/bhr_jeq_pkg.sv"
+
+// A wrapper small enough for registers does not use the macro's address width.
+lint_off -rule UNUSEDPARAM -file "*rtl/lib/bhr_ram_1r1w.sv" -match "*MacroAddrWidth*"
