@@ -27,8 +27,8 @@ module bhr_jeq_lms
     input logic [$clog2(TAPS_TOTAL)-1:0] tap_index_i,
     input jeq_tap_t tap_value_i,
     output logic tap_wait_o,
-    input logic first_i,
-    input logic [SLOT_W-1:0] first_slot_i,
+    input logic take_i,
+    input logic [SLOT_W-1:0] take_slot_i,
 
     // Taps as the FIR last used them
     output jeq_taps_t taps_o
@@ -96,13 +96,13 @@ module bhr_jeq_lms
     end
   end
 
-  assign capture = first_i && pending_d != '0;
+  assign capture = take_i && pending_d != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
-      pending_q <= first_i ? '0 : pending_d;
+      pending_q <= take_i ? '0 : pending_d;
     end
   end
 
@@ -127,7 +127,7 @@ module bhr_jeq_lms
   always_ff @(posedge clk_i) begin
     if (capture) begin
       capture_q[capture_write_q] <= '{
-          slot: first_slot_i,
+          slot: take_slot_i,
           mask: pending_d,
           value: pending_value_d
       };
@@ -225,7 +225,7 @@ module bhr_jeq_lms
 
   // Check the tap writes and the captured sets
   `BHR_ASSERT_KNOWN(WriteKnown_A, tap_write_i)
-  `BHR_ASSERT_KNOWN(FirstKnown_A, first_i)
+  `BHR_ASSERT_KNOWN(TakeKnown_A, take_i)
   `BHR_ASSERT(WriteNotWaiting_A, tap_write_i |-> !tap_wait_o)
   `BHR_ASSERT(WriteIndexRange_A, tap_write_i |-> tap_index_i < $bits(tap_index_i)'(TAPS_TOTAL))
   `BHR_ASSERT(CaptureRoom_A, capture |-> !tap_wait_o)
