@@ -1,6 +1,8 @@
-# Double-precision model of the equalizer's loop
+# Group model of the equalizer's loop, in double precision or in the fixed point of the interface
 
 import math
+import os
+import re
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -14,51 +16,63 @@ INTERP_LEAD = 3
 DECISION_GROUPS = 4
 STATES = 4
 
-KAISER_BETA = 4.0
+DELAY_TRK = 24
+DELAY_ACQ = 14
+DELAY_LMS = 20
+ZPS_GROUPS = 4
+ZPS_APPLY = 24
+ACQ_MIN = 24
 
-# Quarter turn of the preamble's 4T pattern, in symbols
-QUADRANT = 1.0
+POS_ONE = 1 << 16
+FREQ_ONE = 1 << 24
+FREQ_MAX = 1 << 22
+TAP_ONE = 1 << 18
+ADVANCE_MIN = 4 * POS_ONE
+ADVANCE_MAX = 5 * POS_ONE
+QUARTER = 4096
+CORDIC_ANGLE = (2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5)
+
+KAISER_BETA = 4.0
+TABLE_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl",
+                          "bhr_jeq_interp_pkg.sv")
 
 
 @dataclass(frozen=True)
 class LoopConfig:
     target: tuple = (16, 32, 16)
-    ratio: float = 1.067
 
-    # Gains as right shifts: proportional step and period step per unit of the group's error sum
-    kp_acq: int = 12
-    ki_acq: int = 19
-    kp_trk: int = 13
-    ki_trk: int = 21
+    # Symbol period in samples, programmed as RATIO
+    period: float = 1.067
 
-    delay_acq: int = 14
-    delay_trk: int = 24
-    delay_lms: int = 20
+    # Right shifts of the loop filter
+    kp_acq: int = 4
+    ki_acq: int = 3
+    kp_trk: int = 6
+    ki_trk: int = 6
+
     acq_groups: int = 64
-
     zps: bool = True
-    zps_groups: int = 4
-    zps_apply: int = 20
+    zps_first: int = 0
+    zps_apply: int = ZPS_APPLY
 
-    # Reader 2 trails reader 1 by integer and fractional sample delays
     r1_delay: int = 0
     r2_delay: int = 0
     r2_frac: int = 0
 
-    mu: int = 17
+    mu: int = 8
     main_tap: int = 4
-    lms: bool = True
+    freeze: bool = False
 
-    # Reader whose main tap is held, and readers whose taps are used
+    # Readers whose taps are used: joint, r1 or r2, the held tap being the first used reader's
     readers: str = "joint"
 
     sync: str = ""
-    sync_window: int = 64
     sync_tolerance: int = 1
-    data_bits: int = 0
+    sync_window: int = 64
+    data_len: int = 40960
 
-    advance_min: float = 4.0
-    advance_max: float = 5.0
+    def ratio_register(self):
+        return min(int(round((self.period - 1.0) * FREQ_ONE)), FREQ_MAX)
 
 
 def kaiser(x, half, beta):
@@ -68,56 +82,89 @@ def kaiser(x, half, beta):
 
 
 def interpolator_table(beta=KAISER_BETA):
-    """Windowed-sinc coefficients, row p for the instant p/64 past tap 3, taps at samples i-3..i+4."""
+    """Windowed-sinc rows, row p for the fraction p/64 past tap 3, taps at samples n-3..n+4, in 1/256."""
     table = np.zeros((PHASES, INTERP_TAPS))
     offsets = np.arange(INTERP_TAPS) - INTERP_LEAD
     for phase in range(PHASES):
         t = offsets - phase / PHASES
         row = np.sinc(t) * kaiser(t, INTERP_TAPS / 2.0, beta)
-        table[phase] = row / row.sum()
+        table[phase] = 256.0 * row / row.sum()
     return table
 
 
-def preamble_values(target):
-    """Ideal values of the 1100 preamble, in order, from the symbol after two ones."""
-    symbols = np.array([1.0, 1.0, -1.0, -1.0] * 3)
-    g = np.asarray(target, dtype=np.float64)
-    values = g[0] * symbols[2:] + g[1] * symbols[1:-1] + g[2] * symbols[:-2]
-    return values[:4]
+def read_table(path=TABLE_PATH):
+    """The interpolator's constant table from the generated package, or None when it is absent."""
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        text = handle.read()
+    values = [int(sign + digits) for sign, digits in re.findall(r"(-?)\s*10'sd(\d+)", text)]
+    if len(values) != PHASES * INTERP_TAPS:
+        raise ValueError("%s holds %d coefficients, expected %d" % (path, len(values), PHASES * INTERP_TAPS))
+    return np.array(values, dtype=np.int64).reshape(PHASES, INTERP_TAPS)
 
 
-def preamble_table(target):
-    """Acquisition decision indexed by (previous sign, current sign), positive as 1."""
-    values = preamble_values(target)
-    table = np.zeros((2, 2))
-    for k in range(4):
-        previous = values[k - 1]
-        current = values[k]
-        table[int(previous > 0), int(current > 0)] = current
-    return table
+def ideal(target, b0, b1, b2):
+    return target[0] * (2 * b0 - 1) + target[1] * (2 * b1 - 1) + target[2] * (2 * b2 - 1)
 
 
-def zps_reference(target):
-    values = preamble_values(target)
-    return math.atan2(values[1] - values[3], values[0] - values[2])
+def preamble_decision(target, previous_positive, current_positive):
+    g0, g1, g2 = target
+    if previous_positive and current_positive:
+        return -g0 + g1 + g2
+    if previous_positive:
+        return -g0 - g1 + g2
+    if current_positive:
+        return g0 + g1 - g2
+    return g0 - g1 - g2
+
+
+def fold(vx, vy):
+    if vx > 0 and vy >= 0:
+        return vx, vy
+    if vx <= 0 and vy > 0:
+        return vy, -vx
+    if vx < 0 and vy <= 0:
+        return -vx, -vy
+    if vx >= 0 and vy < 0:
+        return -vy, vx
+    return 0, 0
+
+
+def cordic_angle(vx, vy):
+    x, y = fold(int(vx), int(vy))
+    z = 0
+    for i, step in enumerate(CORDIC_ANGLE):
+        if y > 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+    return z
+
+
+def exact_angle(vx, vy):
+    x, y = fold(vx, vy)
+    if x == 0 and y == 0:
+        return 0.0
+    return math.atan2(y, x) / (0.5 * math.pi) * QUARTER
+
+
+def saturate(value, width):
+    high = (1 << (width - 1)) - 1
+    return max(-high - 1, min(high, value))
 
 
 class Viterbi:
-    """Four-state Viterbi on target g; state holds the last two bits, newest in bit 0."""
+    """Tentative Viterbi on target g, state 2 b[k] + b[k-1], survivors newest in bit 0."""
 
-    def __init__(self, target, depth_groups=DECISION_GROUPS):
-        self.g = [float(v) for v in target]
+    def __init__(self, target, fixed):
+        self.fixed = fixed
         self.metrics = [0.0] * STATES
-        self.paths = [0] * STATES
-        self.count = 0
-        self.depth = depth_groups * LANES
+        self.paths = [(state & 1) << 1 | (state >> 1) for state in range(STATES)]
         self.ideal = {}
         for state in range(STATES):
             for bit in range(2):
-                a0 = 2.0 * bit - 1.0
-                a1 = 2.0 * (state & 1) - 1.0
-                a2 = 2.0 * ((state >> 1) & 1) - 1.0
-                self.ideal[(state, bit)] = self.g[0] * a0 + self.g[1] * a1 + self.g[2] * a2
+                self.ideal[(state, bit)] = 16 * ideal(target, bit, state >> 1, state & 1)
 
     def step(self, y):
         metrics = [math.inf] * STATES
@@ -125,241 +172,344 @@ class Viterbi:
         for state in range(STATES):
             base = self.metrics[state]
             for bit in range(2):
-                cost = y - self.ideal[(state, bit)]
-                metric = base + cost * cost
-                following = ((state << 1) | bit) & 3
+                if self.fixed:
+                    cost = min(255, abs(y - self.ideal[(state, bit)]) >> 2)
+                else:
+                    cost = abs(y - self.ideal[(state, bit)]) / 4.0
+                metric = base + cost
+                following = (bit << 1) | (state >> 1)
                 if metric < metrics[following]:
                     metrics[following] = metric
-                    paths[following] = (self.paths[state] << 1) | bit
+                    paths[following] = ((self.paths[state] << 1) | bit) & 0x3FFFFF
         low = min(metrics)
         self.metrics = [m - low for m in metrics]
-        mask = (1 << (self.depth + LANES + 2)) - 1
-        self.paths = [p & mask for p in paths]
-        self.count += 1
+        self.paths = paths
 
-    def decide(self, age):
-        """Bit decided `age` steps ago on the best path (age 0 is the newest)."""
-        best = min(range(STATES), key=lambda s: self.metrics[s])
-        return (self.paths[best] >> age) & 1
+    def decisions(self):
+        """Bits of the group four back, oldest first, and the two bits before them, from state 0."""
+        survivor = self.paths[0]
+        bits = [(survivor >> (19 - j)) & 1 for j in range(LANES)]
+        return bits, (survivor >> 20) & 1, (survivor >> 21) & 1
 
 
 @dataclass
 class Trace:
     positions: list = field(default_factory=list)
-    periods: list = field(default_factory=list)
-    modes: list = field(default_factory=list)
-    errors: list = field(default_factory=list)
+    freqs: list = field(default_factory=list)
+    errors: dict = field(default_factory=dict)
     y: list = field(default_factory=list)
-    decisions: list = field(default_factory=list)
-    ideal: list = field(default_factory=list)
+    u: list = field(default_factory=list)
+    bits: dict = field(default_factory=dict)
+    ideal: dict = field(default_factory=dict)
     clamp: bool = False
     jump: float = 0.0
-    sync_symbol: int = -1
+    sync: int = -1
     taps: np.ndarray = None
-    bits: np.ndarray = None
+    groups: int = 0
+    peaks: dict = field(default_factory=dict)
+
+    def note(self, name, value):
+        value = abs(float(value))
+        if value > self.peaks.get(name, 0.0):
+            self.peaks[name] = value
 
 
 class Loop:
-    def __init__(self, config, samples, table=None, taps=None, period=None):
+    def __init__(self, config, samples, fixed=False, table=None, taps=None, freq=None):
         self.config = config
-        self.samples = [np.asarray(samples[r], dtype=np.float64) for r in range(READERS)]
-        self.table = interpolator_table() if table is None else np.asarray(table, dtype=np.float64)
-        self.taps = default_taps(config) if taps is None else np.array(taps, dtype=np.float64)
-        if config.readers == "r1":
-            self.taps[1] = 0.0
-        elif config.readers == "r2":
-            self.taps[0] = 0.0
-        self.period = config.ratio if period is None else float(period)
-        self.g = np.asarray(config.target, dtype=np.float64)
-        self.table_acq = preamble_table(config.target)
+        self.fixed = fixed
+        self.samples = [np.asarray(samples[r], dtype=np.int64) for r in range(READERS)]
+        if table is None:
+            table = read_table() if fixed else None
+            if table is None:
+                table = interpolator_table()
+                if fixed:
+                    table = np.floor(table + 0.5)
+        self.table = np.asarray(table, dtype=np.int64 if fixed else np.float64)
+        self.held = (1 if config.readers == "r2" else 0, config.main_tap)
+        if taps is None:
+            taps = np.zeros((READERS, FIR_TAPS))
+            taps[self.held] = TAP_ONE
+        self.taps = np.array(taps, dtype=np.int64 if fixed else np.float64)
+        self.active = {"joint": (0, 1), "r1": (0,), "r2": (1,)}[config.readers]
+        for r in range(READERS):
+            if r not in self.active:
+                self.taps[r] = 0
+        self.freq = config.ratio_register() if freq is None else freq
+        if not fixed:
+            self.freq = float(self.freq)
+        self.target = tuple(int(v) for v in config.target)
+
+    def period(self):
+        if self.fixed:
+            return POS_ONE + (self.freq >> 8)
+        return POS_ONE + self.freq / 256.0
 
     def interpolate(self, reader, positions):
-        shift = (self.config.r1_delay, self.config.r2_delay)[reader]
-        x = np.asarray(positions) - shift + (self.config.r2_frac / PHASES if reader == 1 else 0.0)
-        scaled = np.floor(x * PHASES + 0.5)
-        base = np.floor_divide(scaled, PHASES).astype(np.int64)
-        phase = (scaled - base * PHASES).astype(np.int64)
-        index = base[:, None] + np.arange(INTERP_TAPS)[None, :] - INTERP_LEAD
+        delay = (self.config.r1_delay, self.config.r2_delay)[reader]
         source = self.samples[reader]
+        if self.fixed:
+            whole = np.array([int(x) >> 16 for x in positions], dtype=np.int64)
+            phase = np.array([(int(x) >> 10) & 63 for x in positions], dtype=np.int64)
+        else:
+            x = np.asarray(positions, dtype=np.float64)
+            whole = np.floor(x / POS_ONE).astype(np.int64)
+            phase = (np.floor(x / 1024.0).astype(np.int64)) & 63
+        index = whole[:, None] + np.arange(INTERP_TAPS)[None, :] - INTERP_LEAD - delay
         valid = (index >= 0) & (index < len(source))
-        window = np.where(valid, source[np.clip(index, 0, len(source) - 1)], 0.0)
-        return np.sum(window * self.table[phase], axis=1)
+        window = np.where(valid, source[np.clip(index, 0, len(source) - 1)], 0)
+        total = np.sum(window * self.table[phase], axis=1)
+        if self.fixed:
+            return (total + 32) >> 6
+        return total / 64.0
 
-    def run(self, groups, trace_taps=False):
+    def coefficients(self):
+        if self.fixed:
+            return np.clip((self.taps + 512) >> 10, -512, 511)
+        return self.taps / 1024.0
+
+    def placeable(self, instants):
+        last = instants[-1]
+        for r in range(READERS):
+            delay = (self.config.r1_delay, self.config.r2_delay)[r]
+            x = last + (self.config.r2_frac * 1024 if r == 1 else 0)
+            whole = int(x) >> 16 if self.fixed else math.floor(x / POS_ONE)
+            if whole + 4 - delay >= len(self.samples[r]):
+                return False
+        return True
+
+    def run(self, max_groups=None, keep_u=False):
         c = self.config
+        fixed = self.fixed
+        acq_groups = max(c.acq_groups, ACQ_MIN)
         trace = Trace()
-        history = np.zeros((READERS, FIR_TAPS - 1 + LANES))
-        held = (1 if c.readers == "r2" else 0, c.main_tap)
-        active = {"joint": (0, 1), "r1": (0,), "r2": (1,)}[c.readers]
-
-        scheduled = {}
-        tap_updates = {}
-        viterbi = Viterbi(c.target)
-        pending = []
-        acq_last = (0.0, 0.0)
-        trk_last = (0.0, 0.0)
-        zps_x = 0.0
-        zps_y = 0.0
-        base = 0.0
-        bits_all = np.zeros(groups * LANES, dtype=np.int64)
-        decided_upto = 0
         sync_bits = [int(ch) for ch in c.sync]
-        sync_symbol = -1
-        tap_log = []
+        length = len(sync_bits)
+        search_first = LANES * acq_groups + length - 1
+        search_last = LANES * acq_groups + length + max(c.sync_window, 1) - 2
 
-        for n in range(groups):
-            acq = n < c.acq_groups
+        u_history = np.zeros((READERS, FIR_TAPS - 1 + LANES), dtype=np.int64 if fixed else np.float64)
+        u_log = []
+        y_log = []
+        table_d = []
+        errors = {}
+        updates = {}
+        viterbi = Viterbi(self.target, fixed)
+        bits = {}
+        d_all = {}
+        zps_x = 0
+        zps_y = 0
+        jump = 0
+        t = 0 if fixed else 0.0
+        sync = -1
+        miss = False
+        m = 0
 
-            # Apply the error due at this group
-            prop = 0.0
-            if n in scheduled:
-                error, mode_acq = scheduled.pop(n)
-                kp = c.kp_acq if mode_acq else c.kp_trk
-                ki = c.ki_acq if mode_acq else c.ki_trk
-                prop = error * 2.0 ** -kp
-                self.period -= error * 2.0 ** -ki
-
-            # Jump to the zero-phase start
-            if c.zps and n == c.zps_apply:
-                reference = zps_reference(c.target)
-                angle = math.atan2(zps_y, zps_x)
-                late = ((reference - angle) / (0.5 * math.pi)) % 1.0
-                trace.jump = (1.0 - late) % 1.0
-                base += trace.jump * self.period
+        while max_groups is None or m < max_groups:
+            # Choose the error applied at this group
+            error = None
+            if c.zps_apply <= m - DELAY_ACQ < acq_groups:
+                error, kp, ki = errors.get(m - DELAY_ACQ), c.kp_acq, c.ki_acq
+            elif m - DELAY_TRK >= acq_groups:
+                error, kp, ki = errors.get(m - DELAY_TRK), c.kp_trk, c.ki_trk
+            prop = 0
+            if error is not None:
+                if fixed:
+                    raw = self.freq - (error >> ki)
+                    prop = error >> kp
+                else:
+                    raw = self.freq - error / 2.0 ** ki
+                    prop = error / 2.0 ** kp
+                if raw < 0 or raw > FREQ_MAX:
+                    trace.clamp = True
+                self.freq = min(max(raw, 0), FREQ_MAX)
+                trace.note("E", error)
 
             # Place the group
-            instants = base + self.period * np.arange(1, LANES + 1)
-            trace.positions.append(instants)
-            trace.periods.append(self.period)
-            trace.modes.append(acq)
-            advance = LANES * self.period - prop
-            if advance < c.advance_min or advance > c.advance_max:
+            period = self.period()
+            instants = [t + (k + 1) * period for k in range(LANES)]
+            if not self.placeable(instants):
+                break
+            advance = LANES * period - prop
+            if advance < ADVANCE_MIN or advance > ADVANCE_MAX:
                 trace.clamp = True
-                advance = min(max(advance, c.advance_min), c.advance_max)
-            base += advance
+            advance = min(max(advance, ADVANCE_MIN), ADVANCE_MAX)
+            if m == c.zps_apply - 1 and c.zps:
+                jump = self.zero_phase_jump(zps_x, zps_y, period)
+                trace.jump = jump / period
+                advance += jump
+            trace.positions.append(instants)
+            trace.freqs.append(self.freq)
+            t += advance
 
-            # Interpolate and filter
-            u = np.stack([self.interpolate(r, instants) for r in range(READERS)])
-            history = np.concatenate([history[:, LANES:], u], axis=1)
-            if n in tap_updates:
-                self.taps -= tap_updates.pop(n)
-            y = np.zeros(LANES)
-            for r in active:
-                for lane in range(LANES):
-                    newest = FIR_TAPS - 1 + lane
-                    y[lane] += np.dot(self.taps[r], history[r, newest - np.arange(FIR_TAPS)])
-            trace.y.append(y)
-            if trace_taps:
-                tap_log.append(self.taps.copy())
-
-            if c.zps and n < c.zps_groups:
-                zps_x += y[0] - y[2]
-                zps_y += y[1] - y[3]
-
-            # Acquisition phase error from the preamble table
-            error = 0.0
-            if acq:
-                last_y, last_d = acq_last
-                for lane in range(LANES):
-                    d = self.table_acq[int(last_y > 0), int(y[lane] > 0)]
-                    error += last_y * d - y[lane] * last_d
-                    last_y, last_d = y[lane], d
-                acq_last = (last_y, last_d)
-                if not c.zps or n >= c.zps_apply:
-                    scheduled[n + c.delay_acq] = (error, True)
-            trace.errors.append(error)
-
-            # Run the tentative Viterbi and take the decisions of the group four back
+            # Interpolate both readers and filter
+            u = np.stack([self.interpolate(r, [x + (c.r2_frac * 1024 if r == 1 else 0) for x in instants])
+                          for r in range(READERS)])
+            for name, value in (("u", np.max(np.abs(u))),):
+                trace.note(name, value)
+            u_history = np.concatenate([u_history[:, LANES:], u], axis=1)
+            u_log.append(u)
+            for due in [g for g in updates if g <= m]:
+                self.apply_update(updates.pop(due))
+            coef = self.coefficients()
+            y = []
             for lane in range(LANES):
-                viterbi.step(y[lane])
-            pending.append((n, y, history.copy()))
-            if len(pending) <= DECISION_GROUPS:
-                continue
-            old_n, old_y, old_history = pending.pop(0)
-            for lane in range(LANES):
-                bits_all[old_n * LANES + lane] = viterbi.decide(DECISION_GROUPS * LANES + LANES - 1 - lane)
-            decided_upto = (old_n + 1) * LANES
-            if old_n < c.acq_groups:
-                continue
-
-            # Ideal values of the decided bits
-            first = old_n * LANES
-            window = bits_all[max(first - 2, 0):first + LANES]
-            symbols = 2.0 * window - 1.0
-            if len(symbols) < LANES + 2:
-                symbols = np.concatenate([np.full(LANES + 2 - len(symbols), -1.0), symbols])
-            d = self.g[0] * symbols[2:] + self.g[1] * symbols[1:-1] + self.g[2] * symbols[:-2]
-            trace.decisions.append((old_n, old_y, d))
-
-            # Tracking phase error, applied D groups after the decided group
-            error = 0.0
-            last_y, last_d = trk_last
-            for lane in range(LANES):
-                error += last_y * d[lane] - old_y[lane] * last_d
-                last_y, last_d = old_y[lane], d[lane]
-            trk_last = (last_y, last_d)
-            scheduled[old_n + c.delay_trk] = (error, False)
-
-            # Look for the sync mark once tracking decisions arrive
-            if sync_bits and sync_symbol < 0:
-                length = len(sync_bits)
-                search_start = c.acq_groups * LANES
-                for last in range(first, first + LANES):
-                    if last - search_start >= c.sync_window:
-                        break
-                    start = last - length + 1
-                    if start < 0:
-                        continue
-                    diff = int(np.sum(bits_all[start:last + 1] != sync_bits))
-                    if diff <= c.sync_tolerance:
-                        sync_symbol = last + 1
-                        break
-
-            # Adapt the taps on data symbols
-            if not c.lms or sync_symbol < 0:
-                continue
-            gradient = np.zeros((READERS, FIR_TAPS))
-            used = False
-            for lane in range(LANES):
-                if first + lane < sync_symbol:
-                    continue
-                if c.data_bits and first + lane >= sync_symbol + c.data_bits:
-                    continue
-                used = True
-                e = old_y[lane] - d[lane]
                 newest = FIR_TAPS - 1 + lane
-                gradient += e * old_history[:, newest - np.arange(FIR_TAPS)]
-            if not used:
-                continue
-            step = gradient * 2.0 ** -c.mu
-            step[held] = 0.0
-            for r in range(READERS):
-                if r not in active:
-                    step[r] = 0.0
-            due = old_n + c.delay_lms
-            tap_updates[due] = tap_updates.get(due, 0.0) + step
+                window = u_history[:, newest - np.arange(FIR_TAPS)]
+                total = 0
+                for r in self.active:
+                    total += np.dot(coef[r], window[r])
+                if fixed:
+                    trace.note("fir_sum", total)
+                    y.append(saturate((int(total) + 32) >> 6, 16))
+                else:
+                    y.append(float(total) / 64.0)
+            y_log.append(y)
+            for value in y:
+                trace.note("y", value)
+            y_pd = [(v >> 2) if fixed else v / 4.0 for v in y]
 
-        trace.sync_symbol = sync_symbol
-        trace.bits = bits_all[:decided_upto]
-        trace.taps = np.array(tap_log) if trace_taps else self.taps.copy()
+            # Zero-phase start sums
+            if c.zps_first <= m < c.zps_first + ZPS_GROUPS:
+                zps_x += y_pd[0] - y_pd[2]
+                zps_y += y_pd[1] - y_pd[3]
+
+            # Preamble-table decisions and the acquisition error
+            previous = y_log[m - 1][3] if m > 0 else 0
+            for lane in range(LANES):
+                table_d.append(preamble_decision(self.target, previous >= 0, y[lane] >= 0))
+                previous = y[lane]
+            if c.zps_apply <= m < acq_groups:
+                errors[m] = self.phase_error(m, y_log, table_d, fixed)
+
+            # Tentative Viterbi, decisions of the group four back
+            for value in y:
+                viterbi.step(value)
+            if m < DECISION_GROUPS:
+                m += 1
+                continue
+            g = m - DECISION_GROUPS
+            decided, older, oldest = viterbi.decisions()
+            history = [oldest, older] + decided
+            for j in range(LANES):
+                k = LANES * g + j
+                bits[k] = decided[j]
+                d_all[k] = ideal(self.target, history[j + 2], history[j + 1], history[j])
+
+            # Tracking error
+            if g >= acq_groups:
+                errors[g] = self.tracking_error(g, y_log, d_all, fixed)
+
+            # Sync search
+            if sync_bits and sync < 0 and not miss:
+                for e in range(LANES * g, LANES * g + LANES):
+                    if e < search_first:
+                        continue
+                    if e > search_last:
+                        miss = True
+                        break
+                    diff = sum(1 for i in range(length) if bits[e - length + 1 + i] != sync_bits[i])
+                    if diff <= c.sync_tolerance:
+                        sync = e
+                        break
+
+            # LMS gradient of the group's data symbols
+            if sync >= 0 and not c.freeze:
+                gradient = None
+                recent = None
+                for j in range(LANES):
+                    k = LANES * g + j
+                    if not sync < k <= sync + c.data_len:
+                        continue
+                    if fixed:
+                        err = saturate(y_log[g][j] - 16 * d_all[k], 12)
+                    else:
+                        err = y_log[g][j] - 16.0 * d_all[k]
+                    trace.note("e", err)
+                    if recent is None:
+                        recent = self.recent_u(u_log, g)
+                    term = err * recent[:, 3 * LANES + j - np.arange(FIR_TAPS)]
+                    gradient = term if gradient is None else gradient + term
+                if gradient is not None:
+                    trace.note("gradient", np.max(np.abs(gradient)))
+                    updates[g + DELAY_LMS] = gradient
+            m += 1
+
+        trace.groups = m
+        trace.sync = sync
+        trace.y = y_log
+        trace.u = u_log if keep_u else None
+        trace.bits = bits
+        trace.ideal = d_all
+        trace.errors = errors
+        trace.taps = self.taps.copy()
+        trace.final_freq = self.freq
         return trace
 
+    @staticmethod
+    def recent_u(u_log, g):
+        """u of symbols 4g - 12 to 4g + 3, zero before the sector."""
+        parts = [u_log[h] if h >= 0 else np.zeros_like(u_log[0]) for h in range(g - 3, g + 1)]
+        return np.concatenate(parts, axis=1)
 
-def default_taps(config):
-    taps = np.zeros((READERS, FIR_TAPS))
-    reader = 1 if config.readers == "r2" else 0
-    taps[reader, config.main_tap] = 1.0
-    return taps
+    def apply_update(self, gradient):
+        mu = self.config.mu
+        if self.fixed:
+            if mu == 0:
+                step = gradient
+            else:
+                step = (gradient + (1 << (mu - 1))) >> mu
+            new = np.clip(self.taps - step, -(1 << 19), (1 << 19) - 1)
+        else:
+            new = self.taps - gradient / 2.0 ** mu
+        new[self.held] = self.taps[self.held]
+        for r in range(READERS):
+            if r not in self.active:
+                new[r] = 0
+        self.taps = new
 
+    def phase_error(self, m, y_log, table_d, fixed):
+        total = 0
+        for j in range(LANES):
+            k = LANES * m + j
+            y_now = y_log[m][j]
+            y_before = y_log[(k - 1) // LANES][(k - 1) % LANES] if k > 0 else 0
+            if fixed:
+                y_now, y_before = y_now >> 2, y_before >> 2
+            else:
+                y_now, y_before = y_now / 4.0, y_before / 4.0
+            d_before = table_d[k - 1] if k > 0 else 0
+            total += y_before * table_d[k] - y_now * d_before
+        return total
 
-def true_instants(gate, config, shift=0.0):
-    """Window positions of every written symbol's centre, moved by `shift` symbols."""
-    symbols = np.arange(len(gate.bits)) + shift
-    return gate.symbol_position(symbols) + config.r1_delay
+    def tracking_error(self, g, y_log, d_all, fixed):
+        total = 0
+        for j in range(LANES):
+            k = LANES * g + j
+            y_now = y_log[g][j]
+            y_before = y_log[(k - 1) // LANES][(k - 1) % LANES]
+            if fixed:
+                y_now, y_before = y_now >> 2, y_before >> 2
+            else:
+                y_now, y_before = y_now / 4.0, y_before / 4.0
+            total += y_before * d_all[k] - y_now * d_all[k - 1]
+        return total
+
+    def zero_phase_jump(self, zps_x, zps_y, period):
+        g0, g1, g2 = self.target
+        if self.fixed:
+            z_m = cordic_angle(zps_x, zps_y)
+            z_t = cordic_angle(g0 + g1 - g2, -g0 + g1 + g2)
+            phi = ((z_m - z_t + 32) >> 6) % 64
+            return (phi * period) >> 6
+        z_m = exact_angle(zps_x, zps_y)
+        z_t = exact_angle(g0 + g1 - g2, -g0 + g1 + g2)
+        phi = ((z_m - z_t) / 64.0) % 64.0
+        return phi * period / 64.0
 
 
 def reader_delays(skew):
-    """Integer delays and fractional skew that line reader 2 up with reader 1."""
+    """Integer delays and fractional offset that line reader 2 up with reader 1."""
     whole = int(math.floor(skew))
     frac = int(round((skew - whole) * PHASES))
     if frac == PHASES:
@@ -367,63 +517,70 @@ def reader_delays(skew):
     return whole, 0, frac
 
 
-def regressors(u, main_tap, readers="joint"):
-    """FIR inputs of every output k: u[r, k - j] for j = 0..9, with zeros before the start."""
+def tap_register(value):
+    return int(round(value * TAP_ONE))
+
+
+def true_instants(gate, config, shift=0.0):
+    """Reader 1 window positions, in 2^-16 samples, of every written symbol's centre moved by `shift`."""
+    symbols = np.arange(len(gate.bits)) + shift
+    return (gate.symbol_position(symbols) + config.r1_delay) * POS_ONE
+
+
+def sampled(gate, config, shift=0.0):
+    """Both readers interpolated in double precision at the written symbols' centres, in 1/4 LSB."""
+    loop = Loop(config, gate.samples)
+    positions = true_instants(gate, config, shift)
+    return np.stack([loop.interpolate(r, positions + (config.r2_frac * 1024 if r == 1 else 0))
+                     for r in range(READERS)])
+
+
+def written_ideal(bits, target):
+    """Ideal value of every written bit in sample units, nan where the bits run out."""
+    b = np.asarray(bits, dtype=np.int64)
+    out = np.full(len(b), np.nan)
+    out[2:] = (target[0] * (2 * b[2:] - 1) + target[1] * (2 * b[1:-1] - 1) + target[2] * (2 * b[:-2] - 1))
+    return out
+
+
+def fir_rows(u):
+    """u[r, k - j] for every output k and tap j, zero before the start."""
     count = u.shape[1]
     padded = np.concatenate([np.zeros((READERS, FIR_TAPS - 1)), u], axis=1)
-    rows = np.stack([padded[:, FIR_TAPS - 1 + np.arange(count) - j] for j in range(FIR_TAPS)], axis=2)
-    return rows
+    return np.stack([padded[:, FIR_TAPS - 1 + np.arange(count) - j] for j in range(FIR_TAPS)], axis=2)
 
 
-def mmse(u, ideal, config, first, last, readers="joint"):
-    """Joint FIR minimising the error to the ideal values with the held main tap at one.
+def mmse(u, desired, config, first, last, readers="joint", hold=True):
+    """Taps (register units) minimising the error of y to the ideal values with the held tap at one.
 
-    u holds both readers' samples at the chosen instants, ideal the target values of the written
-    bits; every alignment of the output to the ideal values is tried and the best is kept.
+    Every alignment of the output to the ideal values is tried and the best is kept. Returns the
+    taps, the alignment (y[k] against desired[k - delay]) and the output SNR in dB.
     """
-    rows = regressors(u, config.main_tap)
+    rows = fir_rows(u)
     held_reader = 1 if readers == "r2" else 0
+    used = {"joint": (0, 1), "r1": (0,), "r2": (1,)}[readers]
     best = None
-    for delay in range(-2, FIR_TAPS + 3):
+    for delay in range(0, FIR_TAPS):
         k = np.arange(first, last)
         source = k - delay
-        valid = (source >= 2) & (source < len(ideal))
-        k = k[valid]
-        desired = ideal[source[valid]]
-        fixed = rows[held_reader, k, config.main_tap]
-        columns = []
-        names = []
-        for r in range(READERS):
-            if readers == "r1" and r == 1 or readers == "r2" and r == 0:
-                continue
-            for j in range(FIR_TAPS):
-                if r == held_reader and j == config.main_tap:
-                    continue
-                columns.append(rows[r, k, j])
-                names.append((r, j))
-        matrix = np.stack(columns, axis=1)
-        solution, _, _, _ = np.linalg.lstsq(matrix, desired - fixed, rcond=None)
-        error = matrix @ solution + fixed - desired
+        keep = (source >= 0) & (source < len(desired))
+        k, source = k[keep], source[keep]
+        keep = ~np.isnan(desired[source])
+        k, source = k[keep], source[keep]
+        target = desired[source]
+        fixed = rows[held_reader, k, config.main_tap] / 4.0 if hold else 0.0
+        names = [(r, j) for r in used for j in range(FIR_TAPS)
+                 if not hold or (r, j) != (held_reader, config.main_tap)]
+        matrix = np.stack([rows[r, k, j] / 4.0 for r, j in names], axis=1)
+        solution, _, _, _ = np.linalg.lstsq(matrix, target - fixed, rcond=None)
+        error = matrix @ solution + fixed - target
         mse = float(np.mean(error ** 2))
         if best is None or mse < best[0]:
             taps = np.zeros((READERS, FIR_TAPS))
-            taps[held_reader, config.main_tap] = 1.0
+            if hold:
+                taps[held_reader, config.main_tap] = TAP_ONE
             for (r, j), value in zip(names, solution):
-                taps[r, j] = value
-            best = (mse, delay, taps, float(np.mean(desired ** 2)))
+                taps[r, j] = value * TAP_ONE
+            best = (mse, delay, taps, float(np.mean(target ** 2)))
     mse, delay, taps, power = best
     return taps, delay, 10.0 * math.log10(power / mse)
-
-
-def viterbi_errors(y, bits, target, delay, first, last):
-    """Bit errors of a plain Viterbi over y[first:last], aligned so y[k] ends at bit k - delay."""
-    viterbi = Viterbi(target, depth_groups=8)
-    decided = []
-    depth = viterbi.depth
-    for k in range(first, last):
-        viterbi.step(y[k])
-        if k - first >= depth:
-            decided.append(viterbi.decide(depth))
-    decided = np.array(decided, dtype=np.int64)
-    truth = np.asarray(bits, dtype=np.int64)[first - delay:first - delay + len(decided)]
-    return int(np.sum(decided != truth)), len(decided)

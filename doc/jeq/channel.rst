@@ -1,0 +1,71 @@
+Two-reader channel
+==================
+
+The equalizer's figures are measured on a synthetic channel, ``dv/jeq/py/channel2.py``, that writes a main track between two adjacent tracks and reads it with the two readers of a TDMR head through one asynchronous ADC clock. The parameters on this page are fixed. They were set before any figure was measured on the RTL and are not changed to make a target pass.
+
+Recording model
+---------------
+
+Every track carries its own bits, NRZ levels of +1 and -1. A transition from bit k-1 to bit k is an error-function step centred at k - 0.5 bit periods, whose derivative is a Gaussian with a half-amplitude width of PW50. Each transition of each track draws its own position jitter and width variation, and both readers see the same transitions, because this noise belongs to the medium. The main track's bits are aligned with the symbol clock. Each adjacent track is written with its own bit phase, uniform over one bit period and drawn per read gate.
+
+A reader's cross-track sensitivity is a flat top of the magnetic read width with error-function edges. Its share of a track is the integral of the sensitivity over that track's width, one track pitch, normalized so that a centred reader over a wide track sees 1. Each reader therefore sees its share of the main track plus its shares of the two adjacent tracks. Reader 2 sits behind reader 1 down the track, so it sees every bit later by the reader lag. Electronic noise is white, Gaussian and independent in the two readers.
+
+Sampling
+--------
+
+Both readers are sampled on one ADC clock. With the bit period T as the time unit, sample m of either reader is taken at
+
+    t_m = (m + phase) * Ts,  Ts = T / (ratio * (1 + offset))
+
+where ratio is the programmed symbol period in samples (``RATIO``), offset is the frequency offset of the clock and phase is the initial phase in sample periods. The centre of written bit k therefore lies at reader 1's sample position k * ratio * (1 + offset) - phase, and at reader 2's position that much plus the skew, lag * ratio * (1 + offset). The samples are r * gain rounded to the nearest integer and saturated to -128..127, where r is the readback in units of the saturation level.
+
+To line the readers up you delay reader 1 by the integer part of the skew (``SKEW.R1_DELAY``, with ``R2_DELAY`` 0) and set ``SKEW.R2_FRAC`` to its fraction in 1/64 sample, rounded.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - PW50
+     - 2.0 T
+   * - Transition jitter
+     - 0.04 T RMS
+   * - Transition width variation
+     - 4% of PW50 RMS
+   * - Track pitch
+     - 1 (the unit of cross-track distance)
+   * - Magnetic read width
+     - 1.0 track pitch, edges 0.12 track pitch wide
+   * - Reader 1 offset
+     - +0.20 track pitch (towards the upper track)
+   * - Reader 2 offset
+     - -0.20 track pitch (towards the lower track)
+   * - Track shares of reader 1
+     - main 0.795, upper 0.202, lower 0.002
+   * - Track shares of reader 2
+     - main 0.795, lower 0.202, upper 0.002
+   * - Reader lag
+     - 5.3 T
+   * - SNR
+     - 20 dB, the saturation level over the electronic noise RMS of each reader
+   * - ADC gain
+     - 36 LSB per saturation level
+   * - Programmed ratio
+     - 1.067
+
+The ADC gain is set so that the joint MMSE equalizer for the ``[16, 32, 16]`` target has reader 1's largest tap at 1.0, the reset value of the held tap, and the readers' full swing stays near 40 LSB.
+
+The readers' geometry follows the TDMR heads in drives, which stack two read elements down the track and get their cross-track separation from the skew of the rotary actuator (*Two-dimensional magnetic recording*, Wikipedia, section Overview). The separation of 0.4 track pitch is that of a zone well away from the middle of the stroke. Placing a reader towards an adjacent track, with the other on the far side, gives the joint equalizer a second look at the main track with different interference, as in Nakamura et al., *Evaluation of Multiple Reader Location for TDMR R/W Channel*, IEEE Transactions on Magnetics (abstract). The cross-track model, a reader sensitivity integrated over finite written tracks with interference from the neighbours, is that of Jin and Bertram, *A Simple Model for Optimal Read Width Due to Finite Write Width and Offtrack Interference*, IEEE Transactions on Magnetics 44(11), 2008 (abstract). The numbers themselves are chosen within those descriptions, not copied from one measured head.
+
+Operating point
+---------------
+
+The raw bit-error rate is that of hard decisions of a four-state Viterbi with the ``[16, 32, 16]`` target, on the output of the joint MMSE equalizer (ten taps per reader) at the written bits' centres. At an SNR of 20 dB it is near 10^-2, with an output SNR of the joint equalizer near 12.4 dB and of the better single reader near 10.0 dB. The study prints both for every run.
+
+Sector format
+-------------
+
+A read gate holds, in order, the preamble (NRZ 1100 repeated, 256 bits unless stated), the sync mark, the data and a postamble of 16 bits (1100 repeated). The main track continues with 64 random bits before the preamble and after the postamble, so the readers see no edge. The sync mark is 1110001011010010, 16 bits, written first bit first. Unless stated the data are 40,960 random bits.
