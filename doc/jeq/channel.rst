@@ -69,3 +69,61 @@ Sector format
 -------------
 
 A read gate holds, in order, the preamble (NRZ 1100 repeated, 256 bits unless stated), the sync mark, the data and a postamble of 16 bits (1100 repeated). The main track continues with 64 random bits before the preamble and after the postamble, so the readers see no edge. The sync mark is 1110001011010010, 16 bits, written first bit first. Unless stated the data are 40,960 random bits.
+
+Sector files
+------------
+
+``make jeq-sectors`` writes the read gates of one track under ``build/jeq/sectors``: ``sector_NNN.txt`` for the testbench and ``sector_NNN.truth`` for the measurement. ``JEQ_SECTOR_ARGS`` passes the writer's options (``--sectors``, ``--bits``, ``--preamble``, ``--offset``, ``--snr``, ``--target``, ``--gains``, ``--mu``, ``--main-tap``, ``--freeze``, ``--seed``). All sectors of a run share the frequency offset, and each draws its own initial phase, as consecutive sectors of one track do. Every file is text, one item per line. Blank lines and anything after ``#`` are ignored.
+
+A sector file holds, in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``jeq-sector 1``
+     - format and version
+   * - ``tag T``
+     - the sector's tag, driven on ``s_axis_tuser_i``
+   * - ``config key=value ...``
+     - register values to program before the sector's first beat, all decimal: ``ratio``, ``r1_delay``, ``r2_delay``, ``r2_frac``, ``g0``, ``g1``, ``g2``, ``acq_groups``, ``sync_pattern`` (last bit in bit 0), ``sync_len``, ``sync_tol``, ``sync_window``, ``data_len``, ``kp_acq``, ``ki_acq``, ``kp_trk``, ``ki_trk``, ``mu``, ``main``, ``freeze``
+   * - ``taps w0 ... w19``
+     - optional, first sector only: the 20 ``TAP`` values to write before it (reader 1's taps 0 to 9, then reader 2's). Later sectors start from the taps the block carries
+   * - ``beats N``
+     - the number of beats of the read gate
+   * - N lines of eight integers
+     - one beat each: reader 1's samples 0 to 3, then reader 2's samples 0 to 3, oldest first, in -128..127. ``s_axis_tlast_i`` is high on the last
+
+A truth file holds ``jeq-truth 1`` and then ``period P``, ``phase F``, ``skew S`` (reals), ``data_start D``, ``data_bits N`` and ``bits B`` (integers), followed by the B written bits of the read gate as 0 and 1, 64 to a line. Written bit k is centred at reader 1's raw sample position k P - F and at reader 2's position k P - F + S. The data are bits D to D + N - 1.
+
+Dump files
+----------
+
+The testbench writes one dump a sector, ``sector_NNN.dump``, named after its sector file, into the folder that ``JEQ_DUMP_DIR`` names (``build/jeq/dumps`` by default). ``make jeq-measure`` then reads every sector, truth and dump file, runs the double-precision model on the same samples with the taps and frequency carried from sector to sector, and prints, for each sector, whether the mark was found, the RMS timing error over the last 64 preamble symbols and over tracking, the cycle slips, the output SNR and its loss against the model. It fails on a missed mark, data that lie off the written bits, a cycle slip, or a loss of more than 0.3 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Content
+   * - ``jeq-dump 1``
+     - format and version
+   * - ``tag T``
+     - tag of the output sector
+   * - ``flags M T O``
+     - ``SYNC_MISS``, ``TRUNCATED`` and ``OVERFLOW`` of its last beat, 0 or 1
+   * - ``sync F E``
+     - ``SYNC_POS.FOUND`` and the sync position e
+   * - ``final F P``
+     - ``FINAL_FREQ`` and ``FINAL_PHASE``
+   * - ``sse S``
+     - ``SSE``
+   * - ``groups G``
+     - the number of groups placed, then G lines ``g x`` with the group number and the instant x[0] of lane 0 (the base t plus one period) in 1/65536 sample of reader 1's delayed stream, decimal
+   * - ``symbols N``
+     - the number of data symbols delivered, then the 8-bit outputs o, 16 to a line
+   * - ``y N``
+     - optional: the full-precision y of the same symbols, 16 to a line. The measurement uses y when it is there and o otherwise
+
+``make jeq-measure-check`` runs the whole chain with the fixed-point model in place of the RTL, which checks the formats and the measurement.

@@ -47,7 +47,7 @@ class ChannelConfig:
     ratio: float = 1.067
     offset: float = 0.0
     phase: float = 0.0
-    adc_gain: float = 36.0
+    adc_gain: float = 64.0
 
     # Sector format in bits
     preamble_bits: int = 256

@@ -32,7 +32,7 @@ ADVANCE_MAX = 5 * POS_ONE
 QUARTER = 4096
 CORDIC_ANGLE = (2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5)
 
-KAISER_BETA = 4.0
+KAISER_BETA = 5.0
 TABLE_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl",
                           "bhr_jeq_interp_pkg.sv")
 
@@ -54,6 +54,9 @@ class LoopConfig:
     zps: bool = True
     zps_first: int = 0
     zps_apply: int = ZPS_APPLY
+
+    # Study only: a second zero-phase window from this group sets the frequency too (0 is off)
+    zps_second: int = 0
 
     r1_delay: int = 0
     r2_delay: int = 0
@@ -98,7 +101,8 @@ def read_table(path=TABLE_PATH):
         return None
     with open(path) as handle:
         text = handle.read()
-    values = [int(sign + digits) for sign, digits in re.findall(r"(-?)\s*10'sd(\d+)", text)]
+    rows = re.findall(r"'\{\s*(-?\d+(?:\s*,\s*-?\d+){%d})\s*\}" % (INTERP_TAPS - 1), text)
+    values = [int(value) for row in rows for value in row.split(",")]
     if len(values) != PHASES * INTERP_TAPS:
         raise ValueError("%s holds %d coefficients, expected %d" % (path, len(values), PHASES * INTERP_TAPS))
     return np.array(values, dtype=np.int64).reshape(PHASES, INTERP_TAPS)
@@ -299,6 +303,8 @@ class Loop:
         d_all = {}
         zps_x = 0
         zps_y = 0
+        second_x = 0.0
+        second_y = 0.0
         jump = 0
         t = 0 if fixed else 0.0
         sync = -1
@@ -334,7 +340,11 @@ class Loop:
             if advance < ADVANCE_MIN or advance > ADVANCE_MAX:
                 trace.clamp = True
             advance = min(max(advance, ADVANCE_MIN), ADVANCE_MAX)
-            if m == c.zps_apply - 1 and c.zps:
+            if m == c.zps_apply - 1 and c.zps and c.zps_second:
+                jump = self.two_window_jump(zps_x, zps_y, second_x, second_y, period)
+                trace.jump = jump / period
+                advance += jump
+            elif m == c.zps_apply - 1 and c.zps:
                 jump = self.zero_phase_jump(zps_x, zps_y, period)
                 trace.jump = jump / period
                 advance += jump
@@ -373,6 +383,9 @@ class Loop:
             if c.zps_first <= m < c.zps_first + ZPS_GROUPS:
                 zps_x += y_pd[0] - y_pd[2]
                 zps_y += y_pd[1] - y_pd[3]
+            if c.zps_second and c.zps_second <= m < c.zps_second + ZPS_GROUPS:
+                second_x += y_pd[0] - y_pd[2]
+                second_y += y_pd[1] - y_pd[3]
 
             # Preamble-table decisions and the acquisition error
             previous = y_log[m - 1][3] if m > 0 else 0
@@ -494,6 +507,18 @@ class Loop:
                 y_now, y_before = y_now / 4.0, y_before / 4.0
             total += y_before * d_all[k] - y_now * d_all[k - 1]
         return total
+
+    def two_window_jump(self, first_x, first_y, second_x, second_y, period):
+        """Jump and period from two zero-phase windows, in double precision."""
+        g0, g1, g2 = self.target
+        z_t = exact_angle(g0 + g1 - g2, -g0 + g1 + g2)
+        first = ((exact_angle(first_x, first_y) - z_t) / QUARTER) % 1.0
+        second = ((exact_angle(second_x, second_y) - z_t) / QUARTER) % 1.0
+        spacing = self.config.zps_second - self.config.zps_first
+        rate = ((second - first + 0.5) % 1.0 - 0.5) / spacing
+        self.freq = min(max(self.freq + rate * period / LANES * 256.0, 0.0), FREQ_MAX)
+        ahead = self.config.zps_apply - (self.config.zps_second + 0.5)
+        return ((second + rate * ahead) % 1.0) * period
 
     def zero_phase_jump(self, zps_x, zps_y, period):
         g0, g1, g2 = self.target

@@ -36,10 +36,15 @@ TRACK_SEED = 200000
 LMS_SEED = 300000
 
 ACQ_GAINS = (4, 4)
-TRK_GAINS = (7, 9)
+TRK_GAINS = (5, 6)
+LMS_MU = 8
 
 # Zero-phase start as specified, and from groups 4 to 7 with the jump before group 28
-VARIANTS = {"specified": {"zps_first": 0, "zps_apply": 24}, "late": {"zps_first": 4, "zps_apply": 28}}
+VARIANTS = {"specified": {"zps_first": 0, "zps_apply": 24}, "late": {"zps_first": 4, "zps_apply": 28},
+            "two-window": {"zps_first": 4, "zps_second": 20, "zps_apply": 28}}
+
+# Zero-phase start of the LMS, tracking and fixed-point runs
+LOOP_VARIANT = "specified"
 
 SHARED = {}
 
@@ -61,17 +66,34 @@ def aligned(gate, config):
 
 
 def reference(target, channel, bits=30000):
-    """Unconstrained joint and single-reader MMSE equalizers at the written symbols' centres."""
+    """MMSE equalizers at the written symbols' centres: joint and single-reader with the held tap at
+    one, and joint without a held tap, with the raw bit-error rate of the joint one."""
     gate = channel2.read_gate(replace(channel, data_bits=bits, phase=0.37), REFERENCE_SEED)
     config = aligned(gate, LoopConfig(target=target))
     u = model.sampled(gate, config)
     desired = model.written_ideal(gate.bits, target)
+    first, last = 600, len(gate.bits) - 40
     result = {}
-    for readers in ("joint", "r1", "r2"):
-        taps, delay, snr = model.mmse(u, desired, config, 600, len(gate.bits) - 40, readers, hold=False)
-        held = 1 if readers == "r2" else 0
-        main = int(np.argmax(np.abs(taps[held])))
-        result[readers] = {"taps": np.round(taps).astype(np.int64), "main": main, "snr": snr, "delay": delay}
+    for name, readers, hold in (("joint", "joint", True), ("r1", "r1", True), ("r2", "r2", True),
+                                ("free", "joint", False)):
+        taps, delay, snr = model.mmse(u, desired, config, first, last, readers, hold=hold)
+        main = config.main_tap if hold else int(np.argmax(np.abs(taps[0])))
+        result[name] = {"taps": np.round(taps).astype(np.int64), "main": main, "snr": snr, "delay": delay}
+
+    # Count the raw errors of a Viterbi on the joint output
+    joint = result["joint"]
+    rows = model.fir_rows(u)
+    y = np.einsum("rkj,rj->k", rows, joint["taps"] / model.TAP_ONE) / 4.0
+    viterbi = model.Viterbi(target, fixed=False)
+    decided = []
+    for k in range(first, last):
+        viterbi.step(16.0 * y[k])
+        if k - first >= model.DECISION_GROUPS * model.LANES + model.LANES:
+            decided.append(viterbi.paths[0] >> (model.DECISION_GROUPS * model.LANES) & 1)
+    decided = np.array(decided)
+    start = first + model.DECISION_GROUPS * model.LANES + model.LANES - model.DECISION_GROUPS * model.LANES
+    truth = gate.bits[start - joint["delay"]:start - joint["delay"] + len(decided)]
+    joint["ber"] = float(np.mean(decided != truth))
     return result
 
 
@@ -197,7 +219,7 @@ def pooled(values):
 def acquisition_table(references, locks, gains, variant, offsets, trials, jobs, fixed=False, channel=None):
     rows = []
     for name, target in TARGETS.items():
-        ref = references[name]["joint"]
+        ref = references[name]["free"]
         for offset in offsets:
             pair = (-offset, offset) if offset else (0.0,)
             rms = acquisition(target, ref["taps"], ref["main"], gains, trials, ACQ_SEED, fixed=fixed,
@@ -219,46 +241,168 @@ def gain_sweep(target, ref, lock, variant, offsets, trials, jobs, kp_range=range
     return grid
 
 
+def lms_chain(task):
+    """Sectors in a row from the reset taps, the taps carried from one to the next."""
+    target, readers, mu, sectors, bits, seed = task
+    taps = np.zeros((model.READERS, model.FIR_TAPS), dtype=np.int64)
+    taps[1 if readers == "r2" else 0, model.LoopConfig().main_tap] = model.TAP_ONE
+    segments = []
+    for index in range(sectors):
+        result = tracking_trial((target, taps, model.LoopConfig().main_tap, TRK_GAINS, 0.0, seed + index, bits, mu,
+                                 SHARED["lock"], readers, False, VARIANTS[LOOP_VARIANT]))
+        if result["sync"] < 0:
+            segments.append(None)
+            continue
+        taps = result["taps"]
+        segments.append(result["segments"])
+    return segments
+
+
+def lms_study(target, mmse_snr, mu, chains, sectors, bits, jobs, readers="joint"):
+    tasks = [(target, readers, mu, sectors, bits, LMS_SEED + 100 * index) for index in range(chains)]
+    results = parallel(lms_chain, tasks, jobs)
+    rows = []
+    for index, segments in enumerate(results):
+        for sector, values in enumerate(segments):
+            if values is None:
+                say("LMS %s MU %d chain %d sector %d: sync mark missed" % (readers, mu, index, sector + 1))
+                rows.append({"chain": index, "sector": sector + 1, "missed": True})
+                continue
+            say("LMS %s MU %d chain %d sector %d: output SNR by eighths %s dB" % (
+                readers, mu, index, sector + 1, " ".join("%.2f" % v for v in values)))
+            rows.append({"chain": index, "sector": sector + 1, "segments": values})
+    finals = [np.mean(row["segments"]) for row in rows if row["sector"] == sectors and "segments" in row]
+    final = float(np.mean(finals)) if finals else float("nan")
+    say("LMS %s MU %d: %.2f dB over sector %d, MMSE %.2f dB, gap %.2f dB" % (
+        readers, mu, final, sectors, mmse_snr, mmse_snr - final))
+    return {"rows": rows, "final": final, "mmse": mmse_snr}
+
+
+def tracking_study(target, ref, lock, count, bits, jobs, fixed=False, offsets=None, seed=TRACK_SEED):
+    if offsets is None:
+        rng = np.random.default_rng(seed)
+        offsets = rng.uniform(-0.002, 0.002, count)
+    tasks = [(target, ref["taps"], ref["main"], TRK_GAINS, float(offsets[index]), seed + index, bits, 8, lock,
+              "joint", fixed, VARIANTS[LOOP_VARIANT]) for index in range(count)]
+    results = parallel(tracking_trial, tasks, jobs)
+    rows = []
+    for index, result in enumerate(results):
+        row = {"offset": float(offsets[index]), "sync": int(result["sync"]), "clamp": bool(result["clamp"])}
+        if result["sync"] >= 0:
+            row.update({"slips": result["slips"], "snr": result["snr"], "rms": result["rms"],
+                        "decision_errors": result["decision_errors"]})
+        rows.append(row)
+    return rows, results
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Loop study of the equalizer in the double-precision model.")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--trials", type=int, default=20, help="sectors per acquisition point")
-    parser.add_argument("--sweep", action="store_true", help="sweep the acquisition gains")
+    parser.add_argument("--full", action="store_true", help="full counts: 40 tracking sectors, 40 acquisition "
+                        "sectors a point, four LMS chains")
+    parser.add_argument("--sweep", action="store_true", help="sweep the acquisition gains and the LMS step")
     parser.add_argument("--out", default="build/jeq/study")
     args = parser.parse_args(argv)
     SHARED["start"] = time.time()
     SHARED["channel"] = ChannelConfig()
     os.makedirs(args.out, exist_ok=True)
-    results = {}
+    acq_trials = 40 if args.full else 20
+    track_sectors = 40 if args.full else 8
+    lms_chains = 4 if args.full else 2
+    results = {"full": bool(args.full)}
+    failures = []
 
     # Reference equalizers and the acquisition loop's resting phase
     references = {}
     locks = {}
     for name, target in TARGETS.items():
         references[name] = reference(target, SHARED["channel"])
-        ref = references[name]["joint"]
+        ref = references[name]["free"]
         locks[name] = preamble_lock(target, ref["taps"], ref["main"])[0]
-        say("MMSE %s: joint %.2f dB, reader 1 %.2f dB, reader 2 %.2f dB, main tap %d, resting phase %+.3f T" % (
-            name, ref["snr"], references[name]["r1"]["snr"], references[name]["r2"]["snr"], ref["main"],
-            locks[name]))
+        say("MMSE %s: joint %.2f dB (raw bit-error rate %.2e), reader 1 %.2f dB, reader 2 %.2f dB with the held "
+            "tap at 1.0; joint %.2f dB with tap %d at %.2f; resting phase %+.3f T" % (
+                name, references[name]["joint"]["snr"], references[name]["joint"]["ber"],
+                references[name]["r1"]["snr"], references[name]["r2"]["snr"], ref["snr"], ref["main"],
+                ref["taps"][0, ref["main"]] / model.TAP_ONE, locks[name]))
+        results["mmse_" + name] = {key: {"snr": value["snr"], "main": value["main"]}
+                                   for key, value in references[name].items()}
+    results["raw_ber"] = references["121"]["joint"]["ber"]
+    SHARED["lock"] = locks["121"]
 
     if args.sweep:
         for label, variant in VARIANTS.items():
             for offsets in ((0.0,), (-0.002, 0.002)):
-                grid = gain_sweep(TARGETS["121"], references["121"]["joint"], locks["121"], variant, offsets,
-                                  args.trials, args.jobs)
+                grid = gain_sweep(TARGETS["121"], references["121"]["free"], locks["121"], variant, offsets,
+                                  acq_trials, args.jobs)
                 say("sweep %s offsets %s" % (label, offsets))
                 for kp in range(2, 9):
                     say("  kp %d: %s" % (kp, " ".join("%5.1f" % (100 * grid[(kp, ki)]) for ki in range(0, 9))))
+        for mu in (6, 7, 8, 9, 10):
+            lms_study(TARGETS["121"], references["121"]["joint"]["snr"], mu, lms_chains, 2, 40960, args.jobs)
 
+    # Acquisition
     for label, variant in VARIANTS.items():
         say("acquisition with the %s zero-phase start, gains %s" % (label, ACQ_GAINS))
-        results["acquisition_" + label] = acquisition_table(references, locks, ACQ_GAINS, variant,
-                                                            (0.0, 0.001, 0.002), args.trials, args.jobs)
+        rows = acquisition_table(references, locks, ACQ_GAINS, variant, (0.0, 0.001, 0.002), acq_trials, args.jobs)
+        results["acquisition_" + label] = rows
+        failures += ["acquisition %s %s offset %.1f%%: RMS %.1f%%" % (label, row["target"], 100 * row["offset"],
+                                                                    100 * row["rms"])
+                     for row in rows if row["rms"] >= ACQ_RMS_LIMIT]
+
+    # LMS from the reset taps, joint and with reader 1 alone
+    lms = {}
+    for readers in ("joint", "r1"):
+        lms[readers] = lms_study(TARGETS["121"], references["121"][readers]["snr"], LMS_MU, lms_chains, 2, 40960,
+                                 args.jobs, readers)
+    results["lms"] = lms
+    gap = lms["joint"]["mmse"] - lms["joint"]["final"]
+    gain = lms["joint"]["final"] - lms["r1"]["final"]
+    say("LMS gap to the MMSE after two sectors %.2f dB (limit %.1f dB), joint gain %.2f dB (limit %.1f dB)" % (
+        gap, LMS_GAP_LIMIT, gain, JOINT_GAIN_LIMIT))
+    if not gap <= LMS_GAP_LIMIT:
+        failures.append("LMS gap %.2f dB" % gap)
+    if not gain >= JOINT_GAIN_LIMIT:
+        failures.append("joint gain %.2f dB" % gain)
+    results["joint_gain"] = gain
+    results["lms_gap"] = gap
+
+    # Tracking over whole sectors with random offsets, no frequency carried
+    ref = dict(references["121"]["joint"])
+    rows, _ = tracking_study(TARGETS["121"], ref, locks["121"], track_sectors, 40960, args.jobs)
+    for row in rows:
+        if row["sync"] < 0:
+            say("tracking offset %+.3f%%: sync mark missed" % (100 * row["offset"]))
+        else:
+            say("tracking offset %+.3f%%: sync %d, %d slips, RMS timing error %.2f%%, output SNR %.2f dB, "
+                "%d decision errors" % (100 * row["offset"], row["sync"], row["slips"], 100 * row["rms"], row["snr"],
+                                         row["decision_errors"]))
+    results["tracking"] = rows
+    missed = sum(1 for row in rows if row["sync"] < 0)
+    slipped = sum(1 for row in rows if row.get("slips", 0) > 0)
+    say("tracking: %d sectors, %d missed the sync mark, %d slipped" % (len(rows), missed, slipped))
+    if missed or slipped:
+        failures.append("tracking: %d missed, %d slipped" % (missed, slipped))
+
+    # Fixed point against double precision on the same sectors
+    offsets = np.zeros(2)
+    double_rows, _ = tracking_study(TARGETS["121"], ref, locks["121"], 2, 40960, args.jobs, offsets=offsets,
+                                    seed=TRACK_SEED + 500)
+    fixed_rows, fixed_results = tracking_study(TARGETS["121"], ref, locks["121"], 2, 40960, args.jobs, fixed=True,
+                                               offsets=offsets, seed=TRACK_SEED + 500)
+    for double_row, fixed_row in zip(double_rows, fixed_rows):
+        loss = double_row.get("snr", float("nan")) - fixed_row.get("snr", float("nan"))
+        say("fixed point: output SNR %.2f dB against %.2f dB in double precision, loss %.2f dB" % (
+            fixed_row.get("snr", float("nan")), double_row.get("snr", float("nan")), loss))
+        if not abs(loss) <= 0.3:
+            failures.append("fixed-point loss %.2f dB" % loss)
+    results["fixed"] = {"double": double_rows, "fixed": fixed_rows}
 
     with open(os.path.join(args.out, "study.json"), "w") as handle:
-        json.dump(results, handle, indent=1)
-    return 0
+        json.dump(results, handle, indent=1, default=float)
+    for failure in failures:
+        say("MISSED %s" % failure)
+    say("done, %d targets missed" % len(failures))
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
