@@ -1,0 +1,1 @@
+dv/jeq/unit/frame/tb_jeq_frame.sv
