@@ -209,10 +209,9 @@ module bhr_jeq_csr
   always_comb begin
     for (int unsigned index = 0; index < RwWords; index++) begin
       rw_d[index] = rw_q[index];
-    end
-    if (writes && kind == KIND_RW) begin
-      rw_d[rw_index] = ((rw_q[rw_index] & ~strobe_mask) | (wdata_q & strobe_mask)) &
-          RwMask[rw_index];
+      if (writes && kind == KIND_RW && rw_index == $bits(rw_index)'(index)) begin
+        rw_d[index] = ((rw_q[index] & ~strobe_mask) | (wdata_q & strobe_mask)) & RwMask[index];
+      end
     end
   end
 
@@ -361,7 +360,15 @@ module bhr_jeq_csr
   // Bytes that the strobes leave out keep the value a read would return.
   data_t tap_read;
 
-  assign tap_read = (kind == KIND_TAP) ? data_t'(unsigned'(taps_i[tap_index])) : '0;
+  always_comb begin
+    tap_read = '0;
+    for (int unsigned index = 0; index < TAPS_TOTAL; index++) begin
+      if (kind == KIND_TAP && tap_index == TapIndexWidth'(index)) begin
+        tap_read = data_t'(unsigned'(taps_i[index]));
+      end
+    end
+  end
+
   assign tap_write_o = writes && kind == KIND_TAP;
   assign tap_index_o = tap_index;
   assign tap_value_o = TAP_W'((tap_read & ~strobe_mask) | (wdata_q & strobe_mask));
@@ -371,9 +378,17 @@ module bhr_jeq_csr
     read_word = '0;
     unique case (kind)
       KIND_ID: read_word = IdValue;
-      KIND_RW: read_word = rw_q[rw_index];
+      KIND_RW: begin
+        for (int unsigned index = 0; index < RwWords; index++) begin
+          if (rw_index == $bits(rw_index)'(index)) read_word = rw_q[index];
+        end
+      end
       KIND_STATUS: read_word = data_t'(status_q);
-      KIND_COUNT: read_word = counts[count_index];
+      KIND_COUNT: begin
+        for (int unsigned index = 0; index < Counters; index++) begin
+          if (count_index == $bits(count_index)'(index)) read_word = counts[index];
+        end
+      end
       KIND_READOUT: begin
         unique case (word)
           WordLastTag: read_word = data_t'({reported_q, 4'b0, last_tag_q});

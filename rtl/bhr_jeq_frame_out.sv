@@ -70,7 +70,7 @@ module bhr_jeq_frame_out
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       shifted[lane] = '0;
       if (LANE_IDX_W'(lane) < rec_i.count) begin
-        shifted[lane] = rec_i.out[LANE_IDX_W'(lane)+rec_i.start];
+        shifted[lane] = rec_i.out[2'(LANE_IDX_W'(lane)+rec_i.start)];
       end
     end
     for (int lane = 0; lane < JoinedLanes; lane++) begin
