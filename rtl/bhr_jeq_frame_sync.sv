@@ -339,10 +339,12 @@ module bhr_jeq_frame_sync
   end
 
   // Pass the records on
+  // The LMS takes the error records of decided groups only.
   always_comb begin
-    lms_err_d.hdr  = matched_q.hdr;
+    lms_err_d.hdr = matched_q.hdr;
+    lms_err_d.hdr.valid = matched_group && matched_q.decided;
     lms_err_d.data = rec_d.error_lanes;
-    lms_err_d.err  = matched_q.err;
+    lms_err_d.err = matched_q.err;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -114,12 +114,7 @@ module tb_jeq_frame;
     endfunction
   endclass
 
-  // Expected records of the LMS stream and the marks
-  typedef struct {
-    jeq_lms_err_t record;
-    bit check_errors;
-  } lms_expect_t;
-
+  // Expected marks
   typedef struct {
     logic [SLOT_W-1:0]  slot;
     logic [GROUP_W-1:0] group;
@@ -163,7 +158,7 @@ module tb_jeq_frame;
   sector_c in_flight[$];
   sector_c output_order[$];
   sector_c report_order[$];
-  lms_expect_t lms_expected[$];
+  jeq_lms_err_t lms_expected[$];
   mark_expect_t marks_expected[$];
   int taken_sectors;
   int lost_sectors;
@@ -302,20 +297,16 @@ module tb_jeq_frame;
 
   // Expect the LMS records, the mark and the report of a sector
   task automatic expect_sector(sector_c sector);
-    for (int group = 0; group <= sector.groups; group++) begin
-      lms_expect_t item;
-      item.record = '0;
-      item.record.hdr.valid = 1'b1;
-      item.record.hdr.last = group == sector.groups;
-      item.record.hdr.slot = SLOT_W'(sector.slot);
-      item.record.hdr.index = GROUP_W'(group);
-      item.record.hdr.acq = group < sector.acq;
-      item.check_errors = group < sector.decided_groups();
-      if (item.check_errors) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          item.record.data[lane] = sector.is_data(4 * group + lane);
-          item.record.err[lane]  = ERR_W'(sector.error_of(4 * group + lane));
-        end
+    for (int group = 0; group < sector.decided_groups(); group++) begin
+      jeq_lms_err_t item;
+      item = '0;
+      item.hdr.valid = 1'b1;
+      item.hdr.slot = SLOT_W'(sector.slot);
+      item.hdr.index = GROUP_W'(group);
+      item.hdr.acq = group < sector.acq;
+      for (int lane = 0; lane < LANES; lane++) begin
+        item.data[lane] = sector.is_data(4 * group + lane);
+        item.err[lane]  = ERR_W'(sector.error_of(4 * group + lane));
       end
       lms_expected.push_back(item);
     end
@@ -525,20 +516,17 @@ module tb_jeq_frame;
       if (lms_expected.size() == 0) begin
         fail("LMS record with none expected");
       end else begin
-        automatic lms_expect_t item = lms_expected.pop_front();
-        if (lms_err.hdr != item.record.hdr || lms_err.data != item.record.data ||
-            (item.check_errors && lms_err.err != item.record.err)) begin
+        automatic jeq_lms_err_t item = lms_expected.pop_front();
+        if (lms_err != item) begin
           fail($sformatf(
-               "LMS record slot %0d index %0d last %0d data %b, expected slot %0d index %0d last %0d data %b%s",
+               "LMS record slot %0d index %0d data %b, expected slot %0d index %0d data %b%s",
                lms_err.hdr.slot,
                lms_err.hdr.index,
-               lms_err.hdr.last,
                lms_err.data,
-               item.record.hdr.slot,
-               item.record.hdr.index,
-               item.record.hdr.last,
-               item.record.data,
-               (lms_err.err != item.record.err) ? " errors differ" : ""
+               item.hdr.slot,
+               item.hdr.index,
+               item.data,
+               (lms_err.err != item.err) ? ", errors differ" : ""
                ));
         end
       end
