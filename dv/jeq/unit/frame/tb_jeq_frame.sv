@@ -9,6 +9,7 @@ module tb_jeq_frame;
   localparam time ClockPeriod = 1.562ns;
   localparam int ResetCycles = 4;
   localparam int FreeLatency = 20;
+  localparam int WatchdogCycles = 2_000_000;
   localparam longint SseMax = 64'hFFFF_FFFF;
 
   // One sector as driven, with everything the specification makes of it
@@ -610,6 +611,14 @@ module tb_jeq_frame;
     end
   end
 
+  // Stop a run that hangs
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $display("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -620,7 +629,9 @@ module tb_jeq_frame;
     quiet_output = 0;
     $display("TEST tb_jeq_frame %s seed %0d, %0d sectors", test, seed, sectors);
 
-    rst_ni = 1'b0;
+    // Give the reset a falling edge before the first clock edge
+    rst_ni = 1'b1;
+    #(ClockPeriod / 4) rst_ni = 1'b0;
     decision = '0;
     take = 1'b0;
     take_slot = '0;
