@@ -1,0 +1,1 @@
+dv/jeq/unit/csr/tb_jeq_csr.sv
