@@ -506,12 +506,14 @@ module bhr_jeq_timing
         place && step_q.index != '0 |-> tap_index[reader][0] >= tap_first_q[reader] + TapStep)
   end
   // A mark counts for the frequency carry only if it arrives before group g + D is placed.
-  `BHR_ASSERT(
-      MarkInTime_A,
-      mark_here |-> {1'b0, mark_group_i} + (GROUP_W + 1)'(DELAY_TRK) >= {1'b0, step_q.index})
+  logic [GROUP_W:0] mark_due;
+
+  assign mark_due = {1'b0, mark_group_i} + (GROUP_W + 1)'(DELAY_TRK);
+
+  `BHR_ASSERT(MarkInTime_A, mark_here |-> mark_due >= {1'b0, step_q.index})
   `BHR_ASSERT(
       LateMarkIdle_A,
-      mark_valid_i && !mark_here |-> mark_slot_i == prev_slot_q && {1'b0, mark_group_i} + (GROUP_W + 1)'(DELAY_TRK) >= {1'b0, prev_groups_q})
+      mark_valid_i && !mark_here && mark_slot_i == prev_slot_q |-> mark_due >= {1'b0, prev_groups_q})
   `BHR_COVER(SectorSwitch_C, finish && next_valid_i)
   `BHR_COVER(EmptySector_C, finish && step_q.index == '0)
   `BHR_COVER(Clamp_C, place && step_q.clamp)
