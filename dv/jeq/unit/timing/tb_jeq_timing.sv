@@ -15,6 +15,29 @@ module tb_jeq_timing;
 
   timing_if bus (.clk_i(clk_i));
 
+  bhr_jeq_intake u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (bus.rst_ni),
+      .s_valid_i   (bus.s_valid),
+      .s_ready_o   (bus.s_ready),
+      .s_data_i    (bus.s_data),
+      .s_user_i    (bus.s_user),
+      .s_last_i    (bus.s_last),
+      .slot_free_i (bus.slot_free),
+      .slot_next_i (bus.slot_next),
+      .take_o      (bus.take),
+      .take_slot_o (bus.take_slot),
+      .take_tag_o  (bus.take_tag),
+      .lost_o      (bus.lost),
+      .head_o      (bus.head),
+      .head_valid_o(bus.head_valid),
+      .next_o      (bus.next),
+      .next_valid_o(bus.next_valid),
+      .pop_i       (bus.pop),
+      .keep_i      (bus.keep),
+      .window_o    (bus.window)
+  );
+
   bhr_jeq_timing u_dut (
       .clk_i           (clk_i),
       .rst_ni          (bus.rst_ni),
@@ -36,6 +59,22 @@ module tb_jeq_timing;
       .mark_slot_i     (bus.mark_slot),
       .mark_group_i    (bus.mark_group)
   );
+
+  for (genvar reader = 0; reader < READERS; reader++) begin : gen_interp
+    bhr_jeq_interp #(
+        .Reader(reader)
+    ) u_interp (
+        .clk_i     (clk_i),
+        .rst_ni    (bus.rst_ni),
+        .hdr_i     (bus.place_hdr),
+        .instants_i(bus.place_instants),
+        .end_i     (bus.place_end),
+        .window_i  (bus.window),
+        .hdr_o     (bus.u_hdr[reader]),
+        .u_o       (bus.u[reader]),
+        .end_o     (bus.u_end[reader])
+    );
+  end
 
   // Observe the placement decision and the loop state
   assign bus.dut_active = u_dut.active_q;
@@ -76,6 +115,7 @@ module tb_jeq_timing;
     if (!$value$plusargs("vit_delay=%d", vit_delay)) vit_delay = 13;
     foreach (bus.cfg_table[slot]) bus.cfg_table[slot] = '0;
     test = new(bus, profile, seed, sectors, fir_delay, vit_delay);
+    test.idle_inputs();
 
     // Reset, low before the first rising edge
     bus.rst_ni = 1'b1;

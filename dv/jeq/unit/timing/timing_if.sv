@@ -8,7 +8,21 @@ interface timing_if
 
   logic rst_ni;
 
-  // Intake side
+  // Sample stream and slots
+  logic s_valid;
+  logic s_ready;
+  logic [S_TDATA_W-1:0] s_data;
+  logic [TAG_W-1:0] s_user;
+  logic s_last;
+  logic slot_free;
+  logic [SLOT_W-1:0] slot_next;
+  logic take;
+  logic [SLOT_W-1:0] take_slot;
+  logic [TAG_W-1:0] take_tag;
+  logic lost;
+  jeq_out_t [READERS-1:0][WINDOW_DEPTH-1:0] window;
+
+  // Intake to timing
   jeq_sector_t head;
   logic head_valid;
   jeq_sector_t next;
@@ -27,6 +41,11 @@ interface timing_if
   jeq_hdr_t place_hdr;
   jeq_instants_t [READERS-1:0] place_instants;
   jeq_end_t place_end;
+
+  // Interpolator outputs
+  jeq_hdr_t u_hdr[READERS];
+  jeq_u_lanes_t u[READERS];
+  jeq_end_t u_end[READERS];
 
   // Downstream pipeline
   jeq_hdr_t fir_hdr;

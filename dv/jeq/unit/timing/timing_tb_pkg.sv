@@ -3,6 +3,7 @@
 package timing_tb_pkg;
 
   import bhr_jeq_pkg::*;
+  import bhr_jeq_interp_pkg::COEF;
 
   localparam longint PosOne = 64'd65536;
   localparam longint FreqLimit = 64'd4194304;
@@ -77,8 +78,17 @@ package timing_tb_pkg;
     real phase;
     int noise;
     bit bits[];
+    int raw1[];
+    int raw2[];
+    bit lost;
     int mark_group;
     int slot;
+
+    // Raw sample j of a reader, 0 before the sector
+    function int raw(int reader, longint j);
+      if (j < 0) return 0;
+      return reader == 0 ? raw1[j] : raw2[j];
+    endfunction
 
     // Symbol bit j, with the preamble continued before symbol 0
     function bit bit_at(int j);
@@ -410,6 +420,14 @@ package timing_tb_pkg;
     longint base;
   } expect_s;
 
+  // What the interpolators must give for a record
+  typedef struct {
+    longint cycle;
+    jeq_hdr_t hdr;
+    jeq_u_lanes_t u[READERS];
+    jeq_end_t end_state;
+  } u_expect_s;
+
   class timing_test;
     virtual timing_if bus;
     tb_random rng;
@@ -461,8 +479,9 @@ package timing_tb_pkg;
     int empty_sectors;
     int max_queue;
     int max_held;
-    bit read_seen;
-    int read_key_seen;
+    int lost_sectors;
+    int u_checked;
+    u_expect_s u_expected[$];
 
     function new(virtual timing_if bus, string profile, int seed, int sectors, int fir_delay,
                  int vit_delay);
@@ -535,6 +554,7 @@ package timing_tb_pkg;
       plan.phase = rng.unit();
       plan.noise = rng.range(0, 8);
       plan.mark_group = -1;
+      plan.lost = 1'b0;
       case (kind)
         "clamp": begin
           // Drive the loop into both clamps with the largest steps
@@ -554,6 +574,7 @@ package timing_tb_pkg;
         "short": begin
           plan.beats = rng.chance(60) ? rng.range(1, 4) : rng.range(5, 40);
           plan.gap_percent = 0;
+          plan.lost = rng.chance(15);
         end
         "skew": begin
           plan.cfg.r1_delay = SKEW_W'(rng.range(0, 63));
@@ -579,6 +600,13 @@ package timing_tb_pkg;
         if (j < 4 * (int'(plan.cfg.acq_groups) + 8)) plan.bits[j] = (j % 4) < 2;
         else plan.bits[j] = rng.chance(50);
       end
+      plan.raw1 = new[plan.beats * LANES];
+      plan.raw2 = new[plan.beats * LANES];
+      foreach (plan.raw1[j]) begin
+        plan.raw1[j] = rng.range(-128, 127);
+        plan.raw2[j] = rng.range(-128, 127);
+      end
+
       // Mark group, early enough to carry or not
       if (kind != "short" && rng.chance(75)) begin
         plan.mark_group = (int'(plan.cfg.acq_groups) < AcqMin ? AcqMin : int'(plan.cfg.acq_groups))
@@ -587,7 +615,7 @@ package timing_tb_pkg;
       return plan;
     endfunction
 
-    // Beat source: sectors in order, with gaps, each waiting for a free slot
+    // Beat source: sectors in order, with gaps, each waiting for a free slot unless it is lost
     function void drive_input(output bit beat, output bit first, output bit last,
                               output int plan_index);
       sector_plan plan;
@@ -595,29 +623,74 @@ package timing_tb_pkg;
       first = 1'b0;
       last = 1'b0;
       plan_index = input_sector;
+      bus.s_valid = 1'b0;
+      bus.s_data = '0;
+      bus.s_user = '0;
+      bus.s_last = 1'b0;
+      bus.slot_free = !slot_busy[next_slot];
+      bus.slot_next = SLOT_W'(next_slot);
       if (input_sector >= sector_target) return;
       if (input_sector >= plans.size()) plans.push_back(make_plan(input_sector));
       plan = plans[input_sector];
       if (rng.chance(plan.gap_percent)) return;
       if (input_beat == 0) begin
-        if (slot_busy[next_slot]) return;
-        if (queue.size() >= QueueDepth && !bus.pop) begin
-          fail("sector queue full at a first beat");
-          return;
+        if (plan.lost) begin
+          bus.slot_free = 1'b0;
+        end else begin
+          if (slot_busy[next_slot]) return;
+          plan.slot = next_slot;
+          bus.cfg_table[next_slot] = plan.cfg;
         end
-        plan.slot = next_slot;
-        slot_busy[next_slot] = 1'b1;
-        bus.cfg_table[next_slot] = plan.cfg;
-        next_slot = (next_slot + 1) % SLOTS;
         first = 1'b1;
       end
       beat = 1'b1;
+      bus.s_valid = 1'b1;
+      bus.s_user = plan.cfg.tag;
+      for (int k = 0; k < LANES; k++) begin
+        bus.s_data[k*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(plan.raw1[input_beat*LANES+k]);
+        bus.s_data[(LANES+k)*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(plan.raw2[input_beat*LANES+k]);
+      end
       input_beat++;
       if (input_beat == plan.beats) begin
+        bus.s_last = 1'b1;
         last = 1'b1;
         input_beat = 0;
         input_sector++;
       end
+    endfunction
+
+    // Check the slot request of a first beat
+    function void check_take(bit beat, bit first, int plan_index);
+      sector_plan plan;
+      bit want_take, want_lost;
+      want_take = 1'b0;
+      want_lost = 1'b0;
+      if (beat && first) begin
+        plan = plans[plan_index];
+        want_take = !plan.lost;
+        want_lost = plan.lost;
+      end
+      if (bus.take !== want_take || bus.lost !== want_lost) begin
+        fail(
+            $sformatf(
+            "slot request take %b lost %b, expected %b %b", bus.take, bus.lost, want_take, want_lost
+            ));
+      end else if (want_take && (bus.take_slot !== SLOT_W'(plan.slot) ||
+                                 bus.take_tag !== plan.cfg.tag)) begin
+        fail($sformatf(
+             "slot %0d tag %0d taken, expected %0d %0d",
+             bus.take_slot,
+             bus.take_tag,
+             plan.slot,
+             plan.cfg.tag
+             ));
+      end
+      if (want_take) begin
+        slot_busy[plan.slot] = 1'b1;
+        next_slot = (next_slot + 1) % SLOTS;
+      end
+      if (want_lost) lost_sectors++;
+      if (bus.s_ready !== 1'b1) fail("the intake is not ready outside reset");
     endfunction
 
     // Intake queue update at the end of the cycle
@@ -626,6 +699,11 @@ package timing_tb_pkg;
         void'(queue.pop_front());
         void'(queue_plan.pop_front());
       end
+      if (beat && plans[plan_index].lost) begin
+        if (last) sectors_done++;
+        beat = 1'b0;
+      end
+      if (beat && first && queue.size() >= QueueDepth) fail("sector queue full at a first beat");
       if (beat && first) begin
         jeq_sector_t entry;
         entry.slot  = SLOT_W'(plans[plan_index].slot);
@@ -642,11 +720,23 @@ package timing_tb_pkg;
       if (queue.size() > max_queue) max_queue = queue.size();
     endfunction
 
-    function void drive_queue();
-      bus.head_valid = queue.size() > 0;
-      bus.head = queue.size() > 0 ? queue[0] : '0;
-      bus.next_valid = queue.size() > 1;
-      bus.next = queue.size() > 1 ? queue[1] : '0;
+    // The intake's queue against the model's
+    function void check_queue();
+      if (bus.head_valid !== (queue.size() > 0) || bus.next_valid !== (queue.size() > 1)) begin
+        fail($sformatf(
+             "intake holds valid %b %b, the model %0d sectors",
+             bus.head_valid,
+             bus.next_valid,
+             queue.size()
+             ));
+        return;
+      end
+      if (queue.size() > 0 && bus.head !== queue[0]) begin
+        fail($sformatf("intake head %p, expected %p", bus.head, queue[0]));
+      end
+      if (queue.size() > 1 && bus.next !== queue[1]) begin
+        fail($sformatf("intake next %p, expected %p", bus.next, queue[1]));
+      end
     endfunction
 
     // Start the model on the sector the unit takes next
@@ -797,9 +887,71 @@ package timing_tb_pkg;
         end
       end
       expected.base = step.base;
+      expect_u(step);
       model.commit(step);
       produce(step);
       groups_checked++;
+    endfunction
+
+    // Interpolated values of a group, from the raw samples and the table
+    function void expect_u(step_s step);
+      u_expect_s record;
+      record.cycle = cycle + 3;
+      record.hdr = expected.hdr;
+      record.end_state = '0;
+      for (int reader = 0; reader < READERS; reader++) begin
+        for (int k = 0; k < LANES; k++) begin
+          longint tap0, sum;
+          int phase;
+          tap0  = model.tap_index(step, k, reader);
+          phase = int'((model.reader_position(step, k, reader) >> 10) & 63);
+          sum   = 32;
+          for (int i = 0; i < INTERP_TAPS; i++) begin
+            sum += longint'(COEF[phase][i]) * longint'(model.plan.raw(reader, tap0 + i));
+          end
+          record.u[reader][k] = U_W'(sum >>> 6);
+        end
+      end
+      u_expected.push_back(record);
+    endfunction
+
+    // Check what the interpolators give in this cycle
+    function void check_u();
+      u_expect_s record;
+      bit due;
+      due = u_expected.size() > 0 && u_expected[0].cycle == cycle;
+      for (int reader = 0; reader < READERS; reader++) begin
+        if (bus.u_hdr[reader].valid && !due) begin
+          fail($sformatf("interpolator %0d gives a record unexpected", reader + 1));
+        end else if (due && !bus.u_hdr[reader].valid) begin
+          fail($sformatf("interpolator %0d misses group %0d", reader + 1, u_expected[0].hdr.index));
+        end
+      end
+      if (!due) return;
+      record = u_expected.pop_front();
+      for (int reader = 0; reader < READERS; reader++) begin
+        if (bus.u_hdr[reader] !== record.hdr) begin
+          fail($sformatf(
+               "interpolator %0d header %p, expected %p", reader + 1, bus.u_hdr[reader], record.hdr
+               ));
+        end else if (record.hdr.last && bus.u_end[reader] !== record.end_state) begin
+          fail($sformatf(
+               "interpolator %0d end state %p, expected %p",
+               reader + 1,
+               bus.u_end[reader],
+               record.end_state
+               ));
+        end else if (!record.hdr.last && bus.u[reader] !== record.u[reader]) begin
+          fail($sformatf(
+               "interpolator %0d group %0d u %p, expected %p",
+               reader + 1,
+               record.hdr.index,
+               bus.u[reader],
+               record.u[reader]
+               ));
+        end
+      end
+      if (!record.hdr.last) u_checked++;
     endfunction
 
     // Check a sector the unit closes in this cycle
@@ -838,6 +990,14 @@ package timing_tb_pkg;
             freq: FREQ_W'(model.last_f),
             phase: POS_FRAC'(model.last_t)
         };
+      end
+
+      begin
+        u_expect_s end_record;
+        end_record.cycle = cycle + 3;
+        end_record.hdr = expected.hdr;
+        end_record.end_state = expected.end_state;
+        u_expected.push_back(end_record);
       end
 
       // End records down both streams, after the last four groups leave undecided
@@ -919,6 +1079,16 @@ package timing_tb_pkg;
       end
     endfunction
 
+    function void idle_inputs();
+      bus.s_valid = 1'b0;
+      bus.s_data = '0;
+      bus.s_user = '0;
+      bus.s_last = 1'b0;
+      bus.slot_free = 1'b1;
+      bus.slot_next = '0;
+      drive_streams();
+    endfunction
+
     function void drive_streams();
       bus.fir_hdr = '0;
       bus.fir_y = '0;
@@ -957,11 +1127,7 @@ package timing_tb_pkg;
       $display("timing test: profile %s, %0d sectors, FIR delay %0d, Viterbi delay %0d", profile,
                sector_target, fir_delay, vit_delay);
       idle = 0;
-      bus.head = '0;
-      bus.head_valid = 1'b0;
-      bus.next = '0;
-      bus.next_valid = 1'b0;
-      drive_streams();
+      idle_inputs();
       while (sectors_done < sector_target && idle < 5000) begin
         @(negedge bus.clk_i);
         cycle++;
@@ -974,10 +1140,13 @@ package timing_tb_pkg;
           end
         end
 
-        drive_queue();
         drive_streams();
+        drive_input(beat, first, last, plan_index);
         #1;
 
+        check_queue();
+        check_take(beat, first, plan_index);
+        check_u();
         check_record();
         if (bus.dut_place && bus.dut_finish) fail("place and close in one cycle");
         if (bus.dut_start) begin
@@ -1000,7 +1169,6 @@ package timing_tb_pkg;
         // The model takes the sector the unit starts
         if (bus.dut_start) start_model(bus.dut_active ? 1 : 0);
 
-        drive_input(beat, first, last, plan_index);
         update_queue(beat, first, last, plan_index);
         check_held();
         idle = (bus.dut_place || bus.dut_finish || beat) ? 0 : idle + 1;
@@ -1017,6 +1185,7 @@ package timing_tb_pkg;
                clamp_freq_low, clamp_freq_high, clamp_advance_low, clamp_advance_high);
       $display("carries taken %0d refused %0d, sector queue up to %0d, window up to %0d samples",
                carries_taken, carries_refused, max_queue, max_held);
+      $display("lost sectors %0d, interpolated groups checked %0d", lost_sectors, u_checked);
     endtask
   endclass
 
