@@ -583,7 +583,8 @@ package timing_tb_pkg;
         end
         "carry": begin
           plan.cfg.ratio_written = rng.chance(30);
-          plan.beats = rng.range(150, 260);
+          plan.cfg.acq_groups = 8'(rng.range(24, 30));
+          plan.beats = rng.range(70, 160);
         end
         "switch": begin
           plan.cfg.acq_groups = 8'(rng.range(0, 90));
@@ -609,8 +610,16 @@ package timing_tb_pkg;
 
       // Mark group, early enough to carry or not
       if (kind != "short" && rng.chance(75)) begin
-        plan.mark_group = (int'(plan.cfg.acq_groups) < AcqMin ? AcqMin : int'(plan.cfg.acq_groups))
-            + rng.range(0, 40);
+        int acq_end;
+        acq_end = int'(plan.cfg.acq_groups) < AcqMin ? AcqMin : int'(plan.cfg.acq_groups);
+        plan.mark_group = acq_end + rng.range(0, 40);
+        // Aim at the last group whose tracking error is applied, on either side
+        if (kind == "carry" && rng.chance(60)) begin
+          int groups;
+          groups = int'((real'(plan.beats * LANES) - 8.0) / (real'(LANES) * plan.symbol_period));
+          plan.mark_group = groups - 1 - DelayTrk + rng.range(-2, 2);
+          if (plan.mark_group < acq_end) plan.mark_group = acq_end;
+        end
       end
       return plan;
     endfunction
