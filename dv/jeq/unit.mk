@@ -13,4 +13,5 @@ JEQ_UNIT_TESTS += \
   jeq_timing_carry:tb_jeq_timing:+profile=carry,+seed=705,+sectors=150 \
   jeq_timing_switch:tb_jeq_timing:+profile=switch,+seed=706,+sectors=80 \
   jeq_timing_random:tb_jeq_timing:+profile=random,+seed=707,+sectors=200 \
-  jeq_timing_fast:tb_jeq_timing:+profile=random,+seed=708,+sectors=100,+fir_delay=5,+vit_delay=9
+  jeq_timing_fast:tb_jeq_timing:+profile=random,+seed=708,+sectors=100,+fir_delay=5,+vit_delay=9 \
+  jeq_timing_reset:tb_jeq_timing:+profile=reset,+seed=709,+sectors=150

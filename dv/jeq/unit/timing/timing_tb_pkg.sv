@@ -480,6 +480,7 @@ package timing_tb_pkg;
     int max_queue;
     int max_held;
     int lost_sectors;
+    int resets;
     int u_checked;
     u_expect_s u_expected[$];
 
@@ -492,6 +493,7 @@ package timing_tb_pkg;
       this.fir_delay = fir_delay;
       this.vit_delay = vit_delay;
       errors = 0;
+      resets = 0;
       input_sector = 0;
       input_beat = 0;
       wptr = 0;
@@ -521,7 +523,7 @@ package timing_tb_pkg;
       plan = new();
       plan.number = number;
       kind = profile;
-      if (profile == "random") begin
+      if (profile == "random" || profile == "reset") begin
         case (rng.range(
             0, 5
         ))
@@ -1129,6 +1131,42 @@ package timing_tb_pkg;
       end
     endfunction
 
+    // Reset the unit in the middle of its work and forget everything in flight
+    task reset_in_flight();
+      int cycles;
+      cycles = rng.range(1, 4);
+      bus.rst_ni = 1'b0;
+      idle_inputs();
+      if (input_beat != 0) begin
+        if (plans[input_sector].lost) sectors_done++;
+        input_beat = 0;
+        input_sector++;
+      end
+      sectors_done += queue.size();
+      queue.delete();
+      queue_plan.delete();
+      model = null;
+      expected.valid = 1'b0;
+      u_expected.delete();
+      fir_stream.delete();
+      dec_stream.delete();
+      mark_stream.delete();
+      held_decisions.delete();
+      carry_valid = 1'b0;
+      wptr = 0;
+      next_slot = 0;
+      foreach (slot_busy[slot]) begin
+        slot_busy[slot] = 1'b0;
+        slot_release[slot] = -1;
+      end
+      resets++;
+      repeat (cycles) begin
+        @(negedge bus.clk_i);
+        cycle++;
+      end
+      bus.rst_ni = 1'b1;
+    endtask
+
     task run();
       bit beat, first, last;
       int plan_index;
@@ -1140,6 +1178,10 @@ package timing_tb_pkg;
       while (sectors_done < sector_target && idle < 5000) begin
         @(negedge bus.clk_i);
         cycle++;
+        if (profile == "reset" && rng.range(0, 1999) == 0) begin
+          reset_in_flight();
+          continue;
+        end
 
         // Free the slots of finished sectors
         foreach (slot_release[slot]) begin
@@ -1194,7 +1236,8 @@ package timing_tb_pkg;
                clamp_freq_low, clamp_freq_high, clamp_advance_low, clamp_advance_high);
       $display("carries taken %0d refused %0d, sector queue up to %0d, window up to %0d samples",
                carries_taken, carries_refused, max_queue, max_held);
-      $display("lost sectors %0d, interpolated groups checked %0d", lost_sectors, u_checked);
+      $display("lost sectors %0d, resets %0d, interpolated groups checked %0d", lost_sectors,
+               resets, u_checked);
     endtask
   endclass
 
