@@ -1,0 +1,2355 @@
+// Equalizer top-level testbench classes
+
+package bhr_jeq_tb_pkg;
+
+  import bhr_jeq_model_pkg::*;
+
+  localparam int S_TDATA_W = bhr_jeq_pkg::S_TDATA_W;
+  localparam int M_TDATA_W = bhr_jeq_pkg::M_TDATA_W;
+  localparam int M_TUSER_W = bhr_jeq_pkg::M_TUSER_W;
+  localparam int TAG_W = bhr_jeq_pkg::TAG_W;
+
+  // Drivers act on the falling edge, monitors sample this long after it
+  localparam time SAMPLE_DELAY = 4;
+
+  // Port-level limits of the specification
+  localparam int RESET_GUARD_CYCLES = 2;
+  localparam int LATENCY_LIMIT = 64;
+  localparam int SLOTS = 16;
+  localparam int FIFO_BEATS = 64;
+  localparam int TAP_WAIT_LIMIT = 200;
+
+  // Slack of the testbench: a sector is reported and its slot freed this many cycles after its
+  // last beat has left at the latest
+  localparam int REPORT_LAG = 400;
+  localparam int DRAIN_LIMIT = 200000;
+
+  // Register offsets
+  localparam int RegId = 'h000;
+  localparam int RegCtrl = 'h004;
+  localparam int RegTarget = 'h008;
+  localparam int RegRatio = 'h00C;
+  localparam int RegSkew = 'h010;
+  localparam int RegLoopGain = 'h014;
+  localparam int RegLoopLen = 'h018;
+  localparam int RegLms = 'h01C;
+  localparam int RegSyncPattern = 'h020;
+  localparam int RegSyncCtrl = 'h024;
+  localparam int RegDataLen = 'h028;
+  localparam int RegStatus = 'h02C;
+  localparam int RegCmd = 'h030;
+  localparam int RegSectorCount = 'h040;
+  localparam int RegSyncMissCount = 'h044;
+  localparam int RegTruncatedCount = 'h048;
+  localparam int RegOverflowCount = 'h04C;
+  localparam int RegLostCount = 'h050;
+  localparam int RegClampCount = 'h054;
+  localparam int RegLastTag = 'h060;
+  localparam int RegSyncPos = 'h064;
+  localparam int RegSse = 'h068;
+  localparam int RegFinalFreq = 'h06C;
+  localparam int RegFinalPhase = 'h070;
+  localparam int RegTap = 'h100;
+
+  localparam logic [31:0] ID_VALUE = 32'h4A45_0100;
+
+  // Read-write registers: offset, reset value and field mask
+  localparam int RW_COUNT = 11;
+  localparam int RwAddr[RW_COUNT] = '{
+      RegCtrl,
+      RegTarget,
+      RegRatio,
+      RegSkew,
+      RegLoopGain,
+      RegLoopLen,
+      RegLms,
+      RegSyncPattern,
+      RegSyncCtrl,
+      RegDataLen,
+      RegStatus
+  };
+  localparam logic [31:0] RwReset[RW_COUNT] = '{
+      32'h0,
+      32'h0010_2010,
+      32'h0011_26E9,
+      32'h0,
+      32'h0606_0304,
+      32'h40,
+      32'h0408,
+      32'h0,
+      32'h0040_0010,
+      32'hA000,
+      32'h0
+  };
+  localparam logic [31:0] RwMask[RW_COUNT] = '{
+      32'h1,
+      32'h00FF_FFFF,
+      32'h007F_FFFF,
+      32'h003F_3F3F,
+      32'h1F1F_1F1F,
+      32'hFF,
+      32'h0F1F,
+      32'hFFFF_FFFF,
+      32'h03FF_033F,
+      32'hFFFF,
+      32'h1F
+  };
+
+  // Flags of m_axis_tuser
+  localparam int FlagSyncMiss = 4;
+  localparam int FlagTruncated = 5;
+  localparam int FlagOverflow = 6;
+
+  // STATUS bits
+  localparam int StatusClamp = 0;
+  localparam int StatusLost = 1;
+  localparam int StatusSyncMiss = 2;
+  localparam int StatusTruncated = 3;
+  localparam int StatusOverflow = 4;
+
+  localparam real NominalRatio = 1124073.0;
+
+  typedef class jeq_env;
+
+  // Fast generator for bulk stimulus, identical on every simulator
+  class jeq_prng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int range(int low, int high);
+      longint unsigned span = longint'(high) - longint'(low) + 1;
+      return low + int'((next() >> 11) % span);
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+
+    function real uniform();
+      return real'(next() >> 11) / 9007199254740992.0;
+    endfunction
+
+    // Approximately normal, from twelve uniforms
+    function real normal();
+      real sum = 0.0;
+      for (int i = 0; i < 12; i++) sum += uniform();
+      return sum - 6.0;
+    endfunction
+  endclass
+
+  // Ratio register value of a symbol period in samples
+  function automatic int ratio_of(real samples_per_symbol);
+    return int'((samples_per_symbol - 1.0) * 16777216.0);
+  endfunction
+
+  // Signal of one read gate as both readers see it
+  // The written sequence is shaped to the programmed target, so the reset taps equalize it.
+  class jeq_plan;
+    int tag;
+    real spb;
+    real offset;
+    real noise;
+    real r2_gain;
+    int g[3];
+    int r1_delay;
+    int r2_delay;
+    int r2_frac;
+    int preamble_bits;
+    bit [31:0] pattern;
+    int sync_len;
+    int data_bits;
+    int post_bits;
+    int beats;
+    int gap_percent;
+    int gap_max;
+    int flip_bits;
+
+    function new();
+      spb = 1.0 + NominalRatio / 16777216.0;
+      offset = 0.6;
+      noise = 1.0;
+      r2_gain = 0.8;
+      g = '{16, 32, 16};
+      preamble_bits = 4 * 64 + 16;
+      pattern = 32'h0000_B38F;
+      sync_len = 16;
+      data_bits = 256;
+      post_bits = 8;
+    endfunction
+
+    function int symbols();
+      return preamble_bits + sync_len + data_bits + post_bits;
+    endfunction
+
+    // Beats that hold every written symbol and the interpolator's lead
+    function int full_beats();
+      real last = offset + real'(symbols() + 6) * spb + 64.0;
+      return int'(last / 4.0) + 2;
+    endfunction
+  endclass
+
+  class jeq_stim;
+    int tag;
+    int r1[$];
+    int r2[$];
+    int gap_before[$];
+
+    function int beats();
+      return r1.size() / 4;
+    endfunction
+  endclass
+
+  // Windowed sinc pulse, tabulated
+  class jeq_channel;
+    static real table_value[];
+    localparam int Span = 6;
+    localparam int Steps = 256;
+
+    static function void init();
+      if (table_value.size() != 0) return;
+      table_value = new[2 * Span * Steps + 1];
+      for (int i = 0; i <= 2 * Span * Steps; i++) begin
+        real x = real'(i - Span * Steps) / real'(Steps);
+        real s = x == 0.0 ? 1.0 : $sin(3.141592653589793 * x) / (3.141592653589793 * x);
+        real w = 0.5 * (1.0 + $cos(3.141592653589793 * x / real'(Span)));
+        table_value[i] = s * w;
+      end
+    endfunction
+
+    static function real pulse(real x);
+      real position;
+      int  index;
+      real frac;
+      if (x <= -Span || x >= Span) return 0.0;
+      position = (x + Span) * Steps;
+      index = int'($floor(position));
+      frac = position - index;
+      if (index >= 2 * Span * Steps) return table_value[2*Span*Steps];
+      return table_value[index] * (1.0 - frac) + table_value[index+1] * frac;
+    endfunction
+
+    // Write the plan's bits as samples of both readers
+    static function jeq_stim write(jeq_plan plan, jeq_prng prng);
+      jeq_stim stim = new();
+      int bits[$];
+      real level[$];
+      int count;
+      init();
+
+      // Form the written bits
+      for (int i = 0; i < plan.preamble_bits; i++) bits.push_back((i % 4) < 2);
+      for (int i = plan.sync_len - 1; i >= 0; i--) bits.push_back(plan.pattern[i]);
+      for (int i = 0; i < plan.data_bits; i++) bits.push_back(prng.range(0, 1));
+      for (int i = 0; i < plan.post_bits; i++) bits.push_back((i % 4) < 2);
+      for (int i = 0; i < plan.flip_bits; i++) begin
+        int at = prng.range(0, bits.size() - 1);
+        bits[at] = !bits[at];
+      end
+
+      // Ideal values of the target
+      foreach (bits[k]) begin
+        real a0 = bits[k] ? 1.0 : -1.0;
+        real a1 = k >= 1 ? (bits[k-1] ? 1.0 : -1.0) : -1.0;
+        real a2 = k >= 2 ? (bits[k-2] ? 1.0 : -1.0) : 1.0;
+        level.push_back(plan.g[0] * a0 + plan.g[1] * a1 + plan.g[2] * a2);
+      end
+
+      // Sample both readers; raw sample j of reader r lies at j + S_r - frac_r on the common axis
+      count = 4 * (plan.beats > 0 ? plan.beats : plan.full_beats());
+      for (int r = 0; r < 2; r++) begin
+        real shift = r == 0 ? real'(plan.r1_delay) : real'(plan.r2_delay) - plan.r2_frac / 64.0;
+        real gain = r == 0 ? 1.0 : plan.r2_gain;
+        for (int j = 0; j < count; j++) begin
+          real p = (real'(j) + shift - plan.offset) / plan.spb;
+          int  centre = int'($floor(p));
+          real v = 0.0;
+          int  sample;
+          for (int k = centre - Span + 1; k <= centre + Span; k++) begin
+            if (k >= 0 && k < level.size()) v += level[k] * pulse(p - k);
+          end
+          v = v * gain + plan.noise * prng.normal();
+          sample = int'(v >= 0.0 ? v + 0.5 : v - 0.5);
+          if (sample > 127) sample = 127;
+          if (sample < -128) sample = -128;
+          if (r == 0) stim.r1.push_back(sample);
+          else stim.r2.push_back(sample);
+        end
+      end
+
+      // Gaps between beats
+      stim.tag = plan.tag;
+      for (int b = 0; b < count / 4; b++) begin
+        stim.gap_before.push_back(plan.gap_percent > 0 && prng.chance(plan.gap_percent
+                                  ) ? prng.range(1, plan.gap_max) : 0);
+      end
+      return stim;
+    endfunction
+
+    // A gate of random samples, for short sectors
+    static function jeq_stim noise_gate(int tag, int beats, jeq_prng prng);
+      jeq_stim stim = new();
+      stim.tag = tag;
+      for (int i = 0; i < 4 * beats; i++) begin
+        stim.r1.push_back(prng.range(-60, 60));
+        stim.r2.push_back(prng.range(-60, 60));
+      end
+      for (int b = 0; b < beats; b++) stim.gap_before.push_back(0);
+      return stim;
+    endfunction
+  endclass
+
+  // Register access
+  class jeq_apb_item;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    logic [31:0] rdata;
+    bit slverr;
+    bit done;
+    longint complete_cycle;
+  endclass
+
+  // Sector as the scoreboard sees it, from its first input beat to its last output beat
+  class jeq_sector;
+    int seq;
+    int tag;
+    longint first_cycle;
+    longint end_cycle;
+    bit ended;
+    int r1[$];
+    int r2[$];
+    longint beat_cycle[$];
+    bit gapless;
+    model_cfg_t cfg;
+    int lost;
+    bit modeled;
+    jeq_sector_result res;
+    longint low_ref;
+    longint low_at_first;
+
+    // Output side
+    logic [M_TDATA_W-1:0] out_data[$];
+    logic [3:0] out_keep[$];
+    logic [M_TUSER_W-1:0] out_user[$];
+    bit out_last[$];
+    longint out_cycle[$];
+    int checked;
+    bit closed;
+    longint close_cycle;
+    bit overflowed;
+    bit reported;
+    bit counted;
+  endclass
+
+  // Registers that reports and first beats change
+  class jeq_reg_state;
+    longint counts[6];
+    bit [4:0] status;
+    int last_tag;
+    bit valid;
+    longint sync_pos;
+    longint sse;
+    longint final_freq;
+    int final_phase;
+
+    function jeq_reg_state copy();
+      jeq_reg_state c = new();
+      c.counts = counts;
+      c.status = status;
+      c.last_tag = last_tag;
+      c.valid = valid;
+      c.sync_pos = sync_pos;
+      c.sse = sse;
+      c.final_freq = final_freq;
+      c.final_phase = final_phase;
+      return c;
+    endfunction
+
+    function void add(int index);
+      if (counts[index] < 64'hFFFF_FFFF) counts[index]++;
+    endfunction
+
+    function void report(jeq_sector s, bit overflow);
+      jeq_sector_result r = s.res;
+      last_tag = r.tag;
+      valid = 1;
+      sync_pos = r.found ? (64'h8000_0000 | r.sync_pos) : 0;
+      sse = r.sse;
+      final_freq = r.final_freq;
+      final_phase = r.final_phase;
+      if (r.sync_miss) begin
+        add(1);
+        status[StatusSyncMiss] = 1;
+      end
+      if (r.truncated) begin
+        add(2);
+        status[StatusTruncated] = 1;
+      end
+      if (overflow) begin
+        add(3);
+        status[StatusOverflow] = 1;
+      end
+      if (r.clamp) begin
+        add(5);
+        status[StatusClamp] = 1;
+      end
+    endfunction
+
+    // Value of a register this state holds; counts 0 and 4 and the LOST bit come from events
+    function logic [31:0] value(int addr);
+      case (addr)
+        RegSyncMissCount: return 32'(counts[1]);
+        RegTruncatedCount: return 32'(counts[2]);
+        RegOverflowCount: return 32'(counts[3]);
+        RegClampCount: return 32'(counts[5]);
+        RegStatus: return 32'(status);
+        RegLastTag: return {23'd0, valid, 4'd0, 4'(last_tag)};
+        RegSyncPos: return 32'(sync_pos);
+        RegSse: return 32'(sse);
+        RegFinalFreq: return 32'(final_freq);
+        RegFinalPhase: return 32'(final_phase);
+        default: return 0;
+      endcase
+    endfunction
+  endclass
+
+  // Cover points of the test plan
+  class jeq_coverage;
+    int outcome;
+    int length_class;
+    int sync_lane;
+    bit window_last;
+    int ratio_class;
+    int skew_class;
+    int stall_class;
+    int apb_class;
+    bit apb_write;
+    bit apb_error;
+    int meeting;
+    int acq_class;
+    int target_class;
+    bit carried;
+
+    covergroup sector_cg;
+      outcome_cp: coverpoint outcome {
+        bins normal = {0};
+        bins sync_miss = {1};
+        bins truncated = {2};
+        bins overflow = {3};
+        bins truncated_overflow = {4};
+        bins lost = {5};
+      }
+      length_cp: coverpoint length_class {
+        bins one_beat = {0};
+        bins in_acquisition = {1};
+        bins in_search = {2};
+        bins in_data = {3};
+        bins complete = {4};
+        bins full_length = {5};
+      }
+      lane_cp: coverpoint sync_lane {bins lane[] = {[0 : 3]};}
+      window_last_cp: coverpoint window_last {bins last = {1};}
+      ratio_cp: coverpoint ratio_class {
+        bins low_end = {0}; bins nominal = {1}; bins high_end = {2};
+      }
+      skew_cp: coverpoint skew_class {
+        bins none = {0};
+        bins r1_max = {1};
+        bins r2_max = {2};
+        bins fraction = {3};
+        bins mixed = {4};
+      }
+      acq_cp: coverpoint acq_class {bins minimum = {0}; bins switch_near = {1}; bins long = {2};}
+      target_cp: coverpoint target_class {
+        bins symmetric = {0}; bins asym_high = {1}; bins asym_low = {2}; bins other = {3};
+      }
+      carried_cp: coverpoint carried;
+      outcome_length_cx: cross outcome_cp, length_cp;
+    endgroup
+
+    covergroup stall_cg;
+      stall_cp: coverpoint stall_class {
+        bins short = {0}; bins fifo_edge = {1}; bins beyond_fifo = {2}; bins thousands = {3};
+      }
+    endgroup
+
+    covergroup apb_cg;
+      class_cp: coverpoint apb_class {
+        bins id = {0};
+        bins settings = {1};
+        bins status = {2};
+        bins cmd = {3};
+        bins counters = {4};
+        bins readouts = {5};
+        bins taps = {6};
+        bins unmapped = {7};
+      }
+      write_cp: coverpoint apb_write;
+      error_cp: coverpoint apb_error;
+      class_write_cx: cross class_cp, write_cp;
+    endgroup
+
+    covergroup meeting_cg;
+      meeting_cp: coverpoint meeting {
+        bins write_at_first_beat = {0};
+        bins tap_write_at_first_beat = {1};
+        bins clear_at_first_beat = {2};
+        bins status_at_lost = {3};
+        bins tap_wait = {4};
+        bins ratio_between = {5};
+        bins reset_mid_sector = {6};
+        bins access_after_reset = {7};
+      }
+    endgroup
+
+    function new();
+      sector_cg = new();
+      stall_cg = new();
+      apb_cg = new();
+      meeting_cg = new();
+    endfunction
+
+    function void sample_sector(jeq_sector s);
+      jeq_sector_result r = s.res;
+      int acq = s.cfg.acq_groups > ACQ_MIN ? s.cfg.acq_groups : ACQ_MIN;
+      int g0 = s.cfg.g0, g1 = s.cfg.g1, g2 = s.cfg.g2;
+      outcome = s.lost == 1 ? 5 : (s.overflowed ? (r.truncated ? 4 : 3) :
+                                   (r.sync_miss ? 1 : (r.truncated ? 2 : 0)));
+      if (s.lost == 1) begin
+        sector_cg.sample();
+        return;
+      end
+      if (s.r1.size() == 4) length_class = 0;
+      else if (r.groups < acq) length_class = 1;
+      else if (!r.found) length_class = 2;
+      else if (r.truncated) length_class = 3;
+      else if (r.data.size() >= DATA_LEN_MAX) length_class = 5;
+      else length_class = 4;
+      sync_lane = r.found ? r.sync_pos % 4 : -1;
+      window_last = r.found && r.sync_pos == 4 * acq + int'(s.cfg.sync_len < SYNC_MIN ? SYNC_MIN :
+          (s.cfg.sync_len > SYNC_MAX ? SYNC_MAX : s.cfg.sync_len)) +
+          (s.cfg.sync_window > 1 ? s.cfg.sync_window : 1) - 2;
+      ratio_class = s.cfg.ratio < 200000 ? 0 : (s.cfg.ratio > 3800000 ? 2 : 1);
+      if (s.cfg.r1_delay == 0 && s.cfg.r2_delay == 0 && s.cfg.r2_frac == 0) skew_class = 0;
+      else if (s.cfg.r1_delay == 63 && s.cfg.r2_delay == 0) skew_class = 1;
+      else if (s.cfg.r2_delay == 63 && s.cfg.r1_delay == 0) skew_class = 2;
+      else if (s.cfg.r2_frac != 0 && s.cfg.r1_delay == 0 && s.cfg.r2_delay == 0) skew_class = 3;
+      else skew_class = 4;
+      acq_class = acq == ACQ_MIN ? 0 : (acq < ACQ_MIN + DELAY_TRK - DELAY_ACQ + 4 ? 1 : 2);
+      if (g0 == 16 && g1 == 32 && g2 == 16) target_class = 0;
+      else if (g0 == 16 && g1 == 19 && g2 == 6) target_class = 1;
+      else if (g0 == 16 && g1 == 14 && g2 == 5) target_class = 2;
+      else target_class = 3;
+      carried = r.carried_in;
+      sector_cg.sample();
+    endfunction
+
+    function void sample_stall(int length);
+      stall_class = length < 64 ? 0 : (length <= 65 ? 1 : (length < 1000 ? 2 : 3));
+      stall_cg.sample();
+    endfunction
+
+    function void sample_apb(int addr, bit write, bit error);
+      if (addr == RegId) apb_class = 0;
+      else if (addr >= RegCtrl && addr <= RegDataLen) apb_class = 1;
+      else if (addr == RegStatus) apb_class = 2;
+      else if (addr == RegCmd) apb_class = 3;
+      else if (addr >= RegSectorCount && addr <= RegClampCount) apb_class = 4;
+      else if (addr >= RegLastTag && addr <= RegFinalPhase) apb_class = 5;
+      else if (addr >= RegTap && addr < RegTap + 80) apb_class = 6;
+      else apb_class = 7;
+      apb_write = write;
+      apb_error = error;
+      apb_cg.sample();
+    endfunction
+
+    function void sample_meeting(int kind);
+      meeting = kind;
+      meeting_cg.sample();
+    endfunction
+  endclass
+
+  // Expected values from the model, checked on every output beat and register read
+  class jeq_scoreboard;
+    jeq_env env;
+    jeq_coverage coverage;
+    jeq_model model;
+    int errors;
+    int max_errors;
+
+    // Register mirror and its events since reset
+    logic [31:0] rw_value[RW_COUNT];
+    longint reset_cycle;
+    longint tap_write_cycle[$];
+    int tap_write_index[$];
+    int tap_write_value[$];
+    longint ratio_write_cycle[$];
+    longint clear_cycle;
+    longint lost_clear_cycle;
+    jeq_reg_state applied;
+    bit applied_flag[int];
+    bit reports_uncertain;
+
+    // Sectors since reset, in input order
+    jeq_sector sectors[$];
+    jeq_sector current_in;
+    int out_index;
+    int model_index;
+    int report_index;
+    longint previous_kept_first;
+
+    // Output levels
+    longint low_total;
+    longint last_low_cycle;
+    longint last_activity;
+
+    // Figures
+    int sectors_checked;
+    int beats_checked;
+    int reads_checked;
+    int reads_unchecked;
+    int lost_seen;
+    int overflow_seen;
+    int latency_checked;
+    int latency_worst;
+
+    function new(jeq_env env, jeq_coverage coverage);
+      this.env = env;
+      this.coverage = coverage;
+      model = new();
+      max_errors = 20;
+      reset_state(0);
+    endfunction
+
+    function void error(string message);
+      errors++;
+      if (errors <= max_errors) $display("ERROR: cycle %0d: %s", env.cycle, message);
+    endfunction
+
+    function void info(string message);
+      $display("[%0d] %s", env.cycle, message);
+    endfunction
+
+    // Everything returns to reset; sectors in flight are cancelled
+    function void reset_state(longint cycle);
+      foreach (rw_value[i]) rw_value[i] = RwReset[i];
+      reset_cycle = cycle;
+      tap_write_cycle.delete();
+      tap_write_index.delete();
+      tap_write_value.delete();
+      ratio_write_cycle.delete();
+      clear_cycle = cycle;
+      lost_clear_cycle = cycle;
+      applied = new();
+      applied_flag.delete();
+      reports_uncertain = 0;
+      sectors.delete();
+      current_in = null;
+      out_index = 0;
+      model_index = 0;
+      report_index = 0;
+      previous_kept_first = cycle;
+      model.reset();
+      last_activity = cycle;
+    endfunction
+
+    function int rw_slot(int addr);
+      foreach (RwAddr[i]) if (RwAddr[i] == addr) return i;
+      return -1;
+    endfunction
+
+    function logic [31:0] reg_value(int addr);
+      int slot = rw_slot(addr);
+      return slot < 0 ? 32'd0 : rw_value[slot];
+    endfunction
+
+    static function int signed8(logic [7:0] value);
+      return int'($signed(value));
+    endfunction
+
+    // Registers captured at a first beat
+    function model_cfg_t capture(int tag);
+      model_cfg_t cfg;
+      logic [31:0] target = reg_value(RegTarget);
+      logic [31:0] skew = reg_value(RegSkew);
+      logic [31:0] gain = reg_value(RegLoopGain);
+      logic [31:0] lms = reg_value(RegLms);
+      logic [31:0] sync = reg_value(RegSyncCtrl);
+      cfg.tag = tag;
+      cfg.freeze = reg_value(RegCtrl) & 1;
+      cfg.g0 = signed8(target[7:0]);
+      cfg.g1 = signed8(target[15:8]);
+      cfg.g2 = signed8(target[23:16]);
+      cfg.ratio = reg_value(RegRatio) & 32'h7F_FFFF;
+      cfg.r1_delay = skew[5:0];
+      cfg.r2_delay = skew[13:8];
+      cfg.r2_frac = skew[21:16];
+      cfg.kp_acq = gain[4:0];
+      cfg.ki_acq = gain[12:8];
+      cfg.kp_trk = gain[20:16];
+      cfg.ki_trk = gain[28:24];
+      cfg.acq_groups = reg_value(RegLoopLen) & 32'hFF;
+      cfg.mu = lms[4:0];
+      cfg.main_tap = lms[11:8];
+      cfg.sync_pattern = reg_value(RegSyncPattern);
+      cfg.sync_len = sync[5:0];
+      cfg.sync_tol = sync[9:8];
+      cfg.sync_window = sync[25:16];
+      cfg.data_len = reg_value(RegDataLen) & 32'hFFFF;
+      cfg.ratio_written = 0;
+      foreach (cfg.tap_load_valid[i]) begin
+        cfg.tap_load_valid[i] = 0;
+        cfg.tap_load[i] = 0;
+      end
+      return cfg;
+    endfunction
+
+    // Input side
+    function void input_beat(longint cycle, logic [S_TDATA_W-1:0] data, logic [TAG_W-1:0] user,
+                             bit last);
+      last_activity = cycle;
+      if (current_in == null) first_beat(cycle, user);
+      if (current_in.lost != 1) begin
+        for (int j = 0; j < 4; j++) begin
+          current_in.r1.push_back(signed8(data[8*j+:8]));
+          current_in.r2.push_back(signed8(data[32+8*j+:8]));
+        end
+        if (current_in.beat_cycle.size() > 0 && current_in.beat_cycle[$] != cycle - 1)
+          current_in.gapless = 0;
+        current_in.beat_cycle.push_back(cycle);
+      end
+      if (last) begin
+        current_in.ended = 1;
+        current_in.end_cycle = cycle;
+        current_in = null;
+        advance_model();
+      end
+    endfunction
+
+    function void first_beat(longint cycle, logic [TAG_W-1:0] user);
+      jeq_sector s = new();
+      int certain = 0, possible = 0;
+      longint oldest_low = low_total;
+      s.seq = sectors.size();
+      s.tag = user;
+      s.first_cycle = cycle;
+      s.gapless = 1;
+      s.cfg = capture(user);
+      s.low_at_first = low_total;
+
+      // Count the slots held, certainly and possibly
+      foreach (sectors[i]) begin
+        jeq_sector o = sectors[i];
+        if (o.lost == 2 && !(o.closed && o.close_cycle <= cycle)) certain++;
+        if (o.lost != 1 && !(o.closed && o.close_cycle < cycle - REPORT_LAG)) possible++;
+        if (o.lost != 1 && !o.closed && o.low_at_first < oldest_low) oldest_low = o.low_at_first;
+      end
+      s.low_ref = oldest_low;
+      if (certain >= SLOTS) s.lost = 1;
+      else if (possible < SLOTS) s.lost = 2;
+      else s.lost = 0;
+      sectors.push_back(s);
+      current_in = s;
+      if (s.lost == 1) on_lost(s);
+    endfunction
+
+    function void on_lost(jeq_sector s);
+      lost_seen++;
+      coverage.sample_sector(s);
+      info($sformatf("sector %0d (tag %0d) lost", s.seq, s.tag));
+    endfunction
+
+    // Run the model on every sector whose predecessors are settled
+    function void advance_model();
+      while (model_index < sectors.size()) begin
+        jeq_sector s = sectors[model_index];
+        if (s.lost == 0 || (s.lost == 2 && !s.ended)) break;
+        if (s.lost == 2) run_model(s);
+        model_index++;
+      end
+      advance_reports();
+    endfunction
+
+    function void run_model(jeq_sector s);
+      // Collect the tap and ratio writes since the previous sector that took a slot
+      for (int i = 0; i < tap_write_cycle.size(); i++) begin
+        if (tap_write_cycle[i] > previous_kept_first && tap_write_cycle[i] <= s.first_cycle) begin
+          s.cfg.tap_load_valid[tap_write_index[i]] = 1;
+          s.cfg.tap_load[tap_write_index[i]] = tap_write_value[i];
+        end
+      end
+      foreach (ratio_write_cycle[i]) begin
+        if (ratio_write_cycle[i] > previous_kept_first && ratio_write_cycle[i] <= s.first_cycle)
+          s.cfg.ratio_written = 1;
+      end
+      previous_kept_first = s.first_cycle;
+      s.res = model.run_sector(s.cfg, s.r1, s.r2);
+      s.modeled = 1;
+      info($sformatf(
+           "sector %0d tag %0d: %0d beats, %0d groups, %0d data, found %0d at %0d, miss %0d trunc %0d clamp %0d carried %0d",
+           s.seq,
+           s.tag,
+           s.r1.size() / 4,
+           s.res.groups,
+           s.res.data.size(),
+           s.res.found,
+           s.res.sync_pos,
+           s.res.sync_miss,
+           s.res.truncated,
+           s.res.clamp,
+           s.res.carried_in
+           ));
+      compare_beats(s);
+    endfunction
+
+    // Reports of closed sectors, in order
+    function void advance_reports();
+      while (report_index < sectors.size()) begin
+        jeq_sector s = sectors[report_index];
+        if (s.lost == 1) begin
+          report_index++;
+          continue;
+        end
+        if (!s.modeled || !s.closed) break;
+        s.reported = 1;
+        report_index++;
+      end
+    endfunction
+
+    // Output side
+    function void output_beat(longint cycle, logic [M_TDATA_W-1:0] data, logic [3:0] keep,
+                              logic [M_TUSER_W-1:0] user, bit last);
+      jeq_sector s = null;
+      last_activity = cycle;
+      while (out_index < sectors.size()) begin
+        jeq_sector c = sectors[out_index];
+        if (c.lost == 1) begin
+          out_index++;
+          continue;
+        end
+        if (c.lost == 0) begin
+          if (c.out_data.size() == 0 && c.tag != int'(user[TAG_W-1:0])) begin
+            c.lost = 1;
+            on_lost(c);
+            out_index++;
+            continue;
+          end
+          c.lost = 2;
+        end
+        s = c;
+        break;
+      end
+      if (s == null) begin
+        error($sformatf("output beat with no sector in flight (tag %0d)", user[TAG_W-1:0]));
+        return;
+      end
+      if (s.out_data.size() == 0 && s.tag != int'(user[TAG_W-1:0])) begin
+        error($sformatf(
+              "sector %0d should leave next with tag %0d, its first beat has tag %0d",
+              s.seq,
+              s.tag,
+              user[TAG_W-1:0]
+              ));
+      end
+      s.out_data.push_back(data);
+      s.out_keep.push_back(keep);
+      s.out_user.push_back(user);
+      s.out_last.push_back(last);
+      s.out_cycle.push_back(cycle);
+      if (last) begin
+        s.closed = 1;
+        s.close_cycle = cycle;
+        out_index++;
+      end
+      advance_model();
+      compare_beats(s);
+    endfunction
+
+    function void ready_level(longint cycle, bit ready);
+      if (!ready) begin
+        low_total++;
+        last_low_cycle = cycle;
+      end
+    endfunction
+
+    // Expected beats of a sector that did not overflow
+    function int expected_beats(jeq_sector s);
+      int n = s.res.data.size();
+      if (s.res.sync_miss || n == 0) return 1;
+      return (n + 3) / 4;
+    endfunction
+
+    function void compare_beats(jeq_sector s);
+      int total;
+      if (!s.modeled) return;
+      total = expected_beats(s);
+      while (s.checked < s.out_data.size()) begin
+        int b = s.checked;
+        check_beat(s, b, total);
+        s.checked++;
+        beats_checked++;
+      end
+      if (s.closed && s.checked == s.out_data.size() && !s.counted) begin
+        s.counted = 1;
+        sectors_checked++;
+        coverage.sample_sector(s);
+        advance_reports();
+      end
+    endfunction
+
+    function void check_beat(jeq_sector s, int b, int total);
+      jeq_sector_result r = s.res;
+      logic [M_TUSER_W-1:0] user = s.out_user[b];
+      logic [3:0] keep = s.out_keep[b];
+      bit last = s.out_last[b];
+      int n = r.data.size();
+      string where = $sformatf("sector %0d (tag %0d) beat %0d", s.seq, s.tag, b);
+
+      if (int'(user[TAG_W-1:0]) != s.tag)
+        error($sformatf("%s: tag %0d, expected %0d", where, user[TAG_W-1:0], s.tag));
+
+      // Closing beat of an overflowed sector
+      if (user[FlagOverflow]) begin
+        overflow_seen++;
+        s.overflowed = 1;
+        if (!last || keep != 0 || user[FlagSyncMiss] || user[FlagTruncated] != r.truncated)
+          error($sformatf(
+                "%s: overflow closing beat keep %b last %b flags %b, expected truncated %0d",
+                where,
+                keep,
+                last,
+                user[6:4],
+                r.truncated
+                ));
+        if (r.sync_miss || n == 0)
+          error($sformatf("%s: overflow in a sector without data symbols", where));
+        if (b > total)
+          error($sformatf("%s: overflow closing beat after %0d data beats", where, total));
+        if (low_total - s.low_ref < FIFO_BEATS)
+          error($sformatf("%s: overflow after only %0d stalled cycles", where, low_total - s.low_ref
+                ));
+        return;
+      end
+
+      if (b >= total) begin
+        error($sformatf("%s: beyond the %0d expected beats", where, total));
+        return;
+      end
+
+      if (r.sync_miss || n == 0) begin
+        if (keep != 0 || !last || user[FlagSyncMiss] != r.sync_miss ||
+            user[FlagTruncated] != r.truncated || user[FlagOverflow])
+          error($sformatf(
+                "%s: keep %b last %b flags %b, expected an empty beat with miss %0d trunc %0d",
+                where,
+                keep,
+                last,
+                user[6:4],
+                r.sync_miss,
+                r.truncated
+                ));
+        return;
+      end
+
+      begin
+        bit want_last = b == total - 1;
+        logic [3:0] want_keep = 0;
+        for (int j = 0; j < 4; j++) begin
+          if (4 * b + j < n) begin
+            want_keep[j] = 1;
+            if (s.out_data[b][8*j+:8] !== 8'(r.data[4*b+j]))
+              error($sformatf(
+                    "%s lane %0d (symbol %0d): %0d, expected %0d",
+                    where,
+                    j,
+                    r.sync_pos + 1 + 4 * b + j,
+                    signed8(
+                        s.out_data[b][8*j+:8]
+                    ),
+                    r.data[4*b+j]
+                    ));
+          end
+        end
+        if (keep != want_keep || last != want_last)
+          error($sformatf(
+                "%s: keep %b last %b, expected keep %b last %b",
+                where,
+                keep,
+                last,
+                want_keep,
+                want_last
+                ));
+        if (user[FlagSyncMiss] || user[FlagOverflow] ||
+            user[FlagTruncated] != (want_last && r.truncated))
+          error($sformatf(
+                "%s: flags %b, expected truncated %0d", where, user[6:4], want_last && r.truncated
+                ));
+        check_latency(s, b, want_keep);
+      end
+    endfunction
+
+    // With the output ready and the gate arriving beat after beat, every symbol leaves within
+    // the limit of the beat with its group's last tap sample
+    function void check_latency(jeq_sector s, int b, logic [3:0] keep);
+      longint out_cycle = s.out_cycle[b];
+      if (!s.gapless || last_low_cycle >= s.first_cycle) return;
+      for (int j = 0; j < 4; j++) begin
+        if (keep[j]) begin
+          int g = s.res.data_group[4*b+j];
+          int raw = s.res.last_raw[g];
+          int beat = raw < 0 ? 0 : raw / 4;
+          longint ref_cycle;
+          if (beat >= s.beat_cycle.size()) beat = s.beat_cycle.size() - 1;
+          ref_cycle = s.beat_cycle[beat];
+          // The closing beat of a cut gate waits for the gate's end as well
+          if (s.res.truncated && s.out_last[b] && s.end_cycle > ref_cycle) ref_cycle = s.end_cycle;
+          latency_checked++;
+          if (out_cycle - ref_cycle > latency_worst) latency_worst = int'(out_cycle - ref_cycle);
+          if (out_cycle - ref_cycle > LATENCY_LIMIT)
+            error($sformatf(
+                  "sector %0d beat %0d lane %0d: left %0d cycles after its last tap sample",
+                  s.seq,
+                  b,
+                  j,
+                  out_cycle - ref_cycle
+                  ));
+        end
+      end
+    endfunction
+
+    // Register side
+    function void apb_complete(longint cycle, bit write, logic [11:0] addr, logic [31:0] wdata,
+                               logic [3:0] strb, logic [31:0] rdata, bit slverr);
+      int word = int'({addr[11:2], 2'b00});
+      bit mapped = rw_slot(
+          word
+      ) >= 0 || word == RegId || word == RegCmd ||
+          (word >= RegSectorCount && word <= RegClampCount) ||
+          (word >= RegLastTag && word <= RegFinalPhase) || (word >= RegTap && word < RegTap + 80);
+      bit read_only = word == RegId || (word >= RegSectorCount && word <= RegClampCount) ||
+          (word >= RegLastTag && word <= RegFinalPhase);
+      bit want_error = !mapped || (write && read_only);
+      coverage.sample_apb(word, write, want_error);
+      if (slverr !== want_error)
+        error(
+            $sformatf(
+            "%s 0x%03h: pslverr %b, expected %b", write ? "write" : "read", word, slverr, want_error
+            ));
+      if (write) begin
+        if (!want_error) apply_write(cycle, word, wdata, strb);
+        return;
+      end
+      if (want_error) begin
+        if (rdata !== 0) error($sformatf("read 0x%03h with error returned 0x%08h", word, rdata));
+        return;
+      end
+      check_read(cycle, word, rdata);
+    endfunction
+
+    function logic [31:0] byte_mask(logic [3:0] strb);
+      logic [31:0] mask;
+      for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{strb[i]}};
+      return mask;
+    endfunction
+
+    function void apply_write(longint cycle, int word, logic [31:0] wdata, logic [3:0] strb);
+      logic [31:0] mask = byte_mask(strb);
+      int slot = rw_slot(word);
+      if (word == RegStatus) begin
+        logic [4:0] clear = 5'(wdata & mask);
+        commit_reports(cycle);
+        if (report_pending() && (clear & 5'b11101) != 0) reports_uncertain = 1;
+        applied.status &= ~clear;
+        if (clear[StatusLost]) lost_clear_cycle = cycle;
+        return;
+      end
+      if (word == RegCmd) begin
+        if (strb[0] && wdata[0]) begin
+          commit_reports(cycle);
+          if (report_pending()) reports_uncertain = 1;
+          foreach (applied.counts[i]) applied.counts[i] = 0;
+          clear_cycle = cycle;
+        end
+        return;
+      end
+      if (word >= RegTap) begin
+        tap_write_cycle.push_back(cycle);
+        tap_write_index.push_back((word - RegTap) / 4);
+        tap_write_value.push_back(int'($signed(wdata[19:0])));
+        return;
+      end
+      if (word == RegRatio) ratio_write_cycle.push_back(cycle);
+      rw_value[slot] = ((rw_value[slot] & ~mask) | (wdata & mask)) & RwMask[slot];
+    endfunction
+
+    // Reports that must have happened by now
+    function void commit_reports(longint cycle);
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost == 2 && s.reported && !s_applied(s) && s.close_cycle < cycle - REPORT_LAG)
+          apply_report(s);
+      end
+    endfunction
+
+    function bit s_applied(jeq_sector s);
+      return applied_flag.exists(s.seq);
+    endfunction
+
+    function void apply_report(jeq_sector s);
+      foreach (sectors[i]) begin
+        jeq_sector o = sectors[i];
+        if (o.seq > s.seq) break;
+        if (o.lost == 2 && o.reported && !s_applied(o)) begin
+          applied.report(o, o.overflowed);
+          applied_flag[o.seq] = 1;
+        end
+      end
+    endfunction
+
+    function bit report_pending();
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost != 1 && !s_applied(s)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Counts that first beats make
+    function bit event_value(longint cycle, int word, output logic [31:0] value);
+      longint count = 0;
+      bit known = 1;
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.first_cycle >= cycle) break;
+        if (word == RegSectorCount && s.first_cycle > clear_cycle) count++;
+        if (word == RegLostCount && s.first_cycle > clear_cycle) begin
+          if (s.lost == 0) known = 0;
+          if (s.lost == 1) count++;
+        end
+        if (word == RegStatus && s.first_cycle >= lost_clear_cycle) begin
+          if (s.lost == 0) known = 0;
+          if (s.lost == 1) count++;
+        end
+      end
+      value = word == RegStatus ? 32'(count > 0) : 32'(count);
+      return known;
+    endfunction
+
+    function bit quiet(longint cycle);
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost == 0 || (s.lost == 2 && !(s.closed && s.modeled))) return 0;
+      end
+      return current_in == null && cycle - last_activity > REPORT_LAG;
+    endfunction
+
+    function void check_read(longint cycle, int word, logic [31:0] rdata);
+      logic [31:0] want;
+      int slot = rw_slot(word);
+      if (word == RegId) want = ID_VALUE;
+      else if (word == RegCmd) want = 0;
+      else if (word >= RegTap) begin
+        if (!quiet(cycle)) begin
+          reads_unchecked++;
+          return;
+        end
+        want = 32'(model.taps[(word-RegTap)/4]) & 32'hF_FFFF;
+      end else if (word == RegSectorCount || word == RegLostCount) begin
+        if (!event_value(cycle, word, want)) begin
+          reads_unchecked++;
+          return;
+        end
+      end else if (slot >= 0 && word != RegStatus) want = rw_value[slot];
+      else begin
+        check_report_read(cycle, word, rdata);
+        return;
+      end
+      reads_checked++;
+      if (rdata !== want)
+        error($sformatf("read 0x%03h: 0x%08h, expected 0x%08h", word, rdata, want));
+    endfunction
+
+    // Registers that reports write, whose cycle the ports do not show: the read must match the
+    // state after some number of the reports that may have happened, in order
+    function void check_report_read(longint cycle, int word, logic [31:0] rdata);
+      jeq_reg_state trial;
+      jeq_sector candidates[$];
+      logic [31:0] lost_bit;
+      bit lost_known;
+      if (reports_uncertain && (word == RegStatus || (word >= RegSectorCount &&
+                                                      word <= RegClampCount))) begin
+        reads_unchecked++;
+        return;
+      end
+      commit_reports(cycle);
+      lost_known = event_value(cycle, RegStatus, lost_bit);
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost == 2 && s.modeled && !s_applied(s) && s.first_cycle < cycle)
+          candidates.push_back(s);
+        if (s.lost == 0) break;
+      end
+      trial = applied.copy();
+      for (int k = 0; k <= candidates.size(); k++) begin
+        logic [31:0] value = trial.value(word);
+        logic [31:0] got = rdata;
+        if (word == RegStatus) begin
+          if (!lost_known) got[StatusLost] = 0;
+          else value[StatusLost] = lost_bit[0];
+        end
+        if (got === value) begin
+          for (int i = 0; i < k; i++) if (candidates[i].reported) apply_report(candidates[i]);
+          reads_checked++;
+          return;
+        end
+        if (k < candidates.size()) trial.report(candidates[k], candidates[k].overflowed);
+      end
+      error($sformatf(
+            "read 0x%03h: 0x%08h matches no state between 0x%08h and 0x%08h",
+            word,
+            rdata,
+            applied.value(
+                word
+            ),
+            trial.value(
+                word
+            )
+            ));
+    endfunction
+
+    // Sectors left undecided when nothing more leaves were lost
+    function void settle();
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost == 0 && s.out_data.size() == 0) begin
+          s.lost = 1;
+          on_lost(s);
+        end
+      end
+      advance_model();
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost == 2 && s.ended && !s.closed)
+          error($sformatf(
+                "sector %0d (tag %0d) never closed: %0d beats out", s.seq, s.tag, s.out_data.size()
+                ));
+      end
+    endfunction
+
+    function bit drained(longint cycle);
+      foreach (sectors[i]) begin
+        jeq_sector s = sectors[i];
+        if (s.lost == 2 && !s.closed) return 0;
+        if (s.lost == 0 && cycle - last_activity <= REPORT_LAG) return 0;
+      end
+      return current_in == null && cycle - last_activity > REPORT_LAG;
+    endfunction
+
+    function void summary();
+      $display("scoreboard: %0d sectors and %0d beats checked, %0d lost, %0d overflowed",
+               sectors_checked, beats_checked, lost_seen, overflow_seen);
+      $display("scoreboard: %0d register reads checked, %0d left unchecked mid-sector",
+               reads_checked, reads_unchecked);
+      $display("scoreboard: %0d symbol latencies checked, worst %0d cycles", latency_checked,
+               latency_worst);
+    endfunction
+  endclass
+
+  // Sample source: one stimulus after the other, holding each beat until it is taken
+  class jeq_source;
+    virtual bhr_jeq_tb_if vif;
+    jeq_env env;
+    jeq_stim queue[$];
+    jeq_stim current;
+    int beat;
+    int gap_left;
+    bit presenting;
+    int sent;
+
+    function new(virtual bhr_jeq_tb_if vif, jeq_env env);
+      this.vif = vif;
+      this.env = env;
+    endfunction
+
+    function bit idle();
+      return current == null && queue.size() == 0;
+    endfunction
+
+    task run();
+      vif.s_axis_tvalid <= 0;
+      vif.s_axis_tdata  <= 0;
+      vif.s_axis_tuser  <= 0;
+      vif.s_axis_tlast  <= 0;
+      forever begin
+        @(negedge vif.clk_i);
+        step();
+      end
+    endtask
+
+    function void step();
+      // Move past a beat the block took at the last edge
+      if (presenting && env.s_taken) begin
+        presenting = 0;
+        beat++;
+        if (beat == current.beats()) begin
+          current = null;
+          sent++;
+        end
+      end
+      if (presenting) return;
+      if (current == null && queue.size() > 0) begin
+        current = queue.pop_front();
+        beat = 0;
+        gap_left = -1;
+      end
+      if (current != null && gap_left < 0) gap_left = current.gap_before[beat];
+      if (current == null || gap_left > 0) begin
+        if (gap_left > 0) gap_left--;
+        vif.s_axis_tvalid <= 0;
+        vif.s_axis_tdata  <= S_TDATA_W'(env.prng.next());
+        vif.s_axis_tlast  <= env.prng.range(0, 1);
+        return;
+      end
+      begin
+        logic [S_TDATA_W-1:0] data;
+        for (int j = 0; j < 4; j++) begin
+          data[8*j+:8] = 8'(current.r1[4*beat+j]);
+          data[32+8*j+:8] = 8'(current.r2[4*beat+j]);
+        end
+        vif.s_axis_tvalid <= 1;
+        vif.s_axis_tdata  <= data;
+        vif.s_axis_tuser  <= beat == 0 ? TAG_W'(current.tag) : TAG_W'(env.prng.next());
+        vif.s_axis_tlast  <= beat == current.beats() - 1;
+        presenting = 1;
+        gap_left   = -1;
+      end
+    endfunction
+  endclass
+
+  // Output sink with programmable stalls
+  class jeq_sink;
+    virtual bhr_jeq_tb_if vif;
+    jeq_env env;
+    int stall_percent;
+    int stall_min;
+    int stall_max;
+    int hold_left;
+    int forced[$];
+
+    function new(virtual bhr_jeq_tb_if vif, jeq_env env);
+      this.vif = vif;
+      this.env = env;
+    endfunction
+
+    // Hold tready low for a number of cycles, after any hold already queued
+    function void hold(int cycles);
+      forced.push_back(cycles);
+    endfunction
+
+    task run();
+      vif.m_axis_tready <= 1;
+      forever begin
+        @(negedge vif.clk_i);
+        if (hold_left == 0 && forced.size() > 0) begin
+          hold_left = forced.pop_front();
+          env.coverage.sample_stall(hold_left);
+        end else if (hold_left == 0 && stall_percent > 0 && env.prng.chance(stall_percent)) begin
+          hold_left = env.prng.range(stall_min, stall_max);
+          env.coverage.sample_stall(hold_left);
+        end
+        if (hold_left > 0) begin
+          hold_left--;
+          vif.m_axis_tready <= 0;
+        end else vif.m_axis_tready <= 1;
+      end
+    endtask
+  endclass
+
+  // APB4 requester
+  class jeq_apb_driver;
+    virtual bhr_jeq_tb_if vif;
+    jeq_env env;
+    jeq_apb_item queue[$];
+    int idle_max;
+
+    function new(virtual bhr_jeq_tb_if vif, jeq_env env);
+      this.vif = vif;
+      this.env = env;
+      idle_max = 2;
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0;
+    endfunction
+
+    task run();
+      vif.psel <= 0;
+      vif.penable <= 0;
+      vif.pwrite <= 0;
+      vif.paddr <= 0;
+      vif.pwdata <= 0;
+      vif.pstrb <= 0;
+      vif.pprot <= 0;
+      forever begin
+        jeq_apb_item item;
+        @(negedge vif.clk_i);
+        if (queue.size() == 0) continue;
+        item = queue[0];
+        vif.psel <= 1;
+        vif.penable <= 0;
+        vif.pwrite <= item.write;
+        vif.paddr <= item.addr;
+        vif.pwdata <= item.write ? item.wdata : 32'(env.prng.next());
+        vif.pstrb <= item.write ? item.strb : 4'(env.prng.next());
+        vif.pprot <= 3'(env.prng.next());
+        @(negedge vif.clk_i);
+        vif.penable <= 1;
+        forever begin
+          #(SAMPLE_DELAY);
+          if (vif.pready === 1'b1 && vif.rst_ni === 1'b1) break;
+          @(negedge vif.clk_i);
+        end
+        item.rdata = vif.prdata;
+        item.slverr = vif.pslverr;
+        item.complete_cycle = env.cycle;
+        @(negedge vif.clk_i);
+        vif.psel <= 0;
+        vif.penable <= 0;
+        vif.paddr <= 12'(env.prng.next());
+        item.done = 1;
+        void'(queue.pop_front());
+        repeat (env.prng.range(0, idle_max)) @(negedge vif.clk_i);
+      end
+    endtask
+
+    task access (jeq_apb_item item);
+      item.done = 0;
+      queue.push_back(item);
+      while (!item.done) @(negedge vif.clk_i);
+    endtask
+
+    function jeq_apb_item post(bit write, int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+      jeq_apb_item item = new();
+      item.write = write;
+      item.addr  = 12'(addr);
+      item.wdata = data;
+      item.strb  = strb;
+      item.done  = 0;
+      queue.push_back(item);
+      return item;
+    endfunction
+  endclass
+
+  // Port monitor: feeds the scoreboard in cycle order and checks the port rules
+  class jeq_monitor;
+    virtual bhr_jeq_tb_if vif;
+    jeq_env env;
+    jeq_scoreboard scoreboard;
+    int high_run;
+    int apb_wait;
+    bit tap_write_waiting;
+    longint ready_cycles;
+    longint taken_beats;
+
+    function new(virtual bhr_jeq_tb_if vif, jeq_env env, jeq_scoreboard scoreboard);
+      this.vif = vif;
+      this.env = env;
+      this.scoreboard = scoreboard;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk_i);
+        env.cycle++;
+        #(SAMPLE_DELAY);
+        observe();
+      end
+    endtask
+
+    function void observe();
+      longint cycle = env.cycle;
+      bit in_reset;
+      env.s_taken = 0;
+      if (vif.rst_ni !== 1'b1) begin
+        if (high_run != 0 || cycle == 1) scoreboard.reset_state(cycle);
+        high_run = 0;
+      end
+      in_reset = vif.rst_ni !== 1'b1 || high_run < RESET_GUARD_CYCLES;
+      if (vif.rst_ni === 1'b1) high_run++;
+      env.in_reset = in_reset;
+
+      // Ready and valid levels against reset
+      if (in_reset) begin
+        if (vif.s_axis_tready !== 1'b0 || vif.pready !== 1'b0 || vif.m_axis_tvalid !== 1'b0)
+          scoreboard.error($sformatf(
+                           "in reset: s_axis_tready %b pready %b m_axis_tvalid %b",
+                           vif.s_axis_tready,
+                           vif.pready,
+                           vif.m_axis_tvalid
+                           ));
+        apb_wait = 0;
+        return;
+      end
+      if (vif.s_axis_tready !== 1'b1) scoreboard.error("s_axis_tready low outside reset");
+      ready_cycles++;
+
+      // Register accesses first, so that a write meets a first beat of the same cycle
+      if (vif.psel === 1'b1 && vif.penable === 1'b1) begin
+        if (vif.pready === 1'b1) begin
+          scoreboard.apb_complete(cycle, vif.pwrite, vif.paddr, vif.pwdata, vif.pstrb, vif.prdata,
+                                  vif.pslverr);
+          if (apb_wait > 0 && vif.pwrite && vif.paddr >= RegTap) env.coverage.sample_meeting(4);
+          apb_wait = 0;
+        end else begin
+          apb_wait++;
+          if (!(vif.pwrite && vif.paddr >= RegTap))
+            scoreboard.error($sformatf("access to 0x%03h waits", vif.paddr));
+          else if (apb_wait == TAP_WAIT_LIMIT)
+            scoreboard.error($sformatf("TAP write waits over %0d cycles", TAP_WAIT_LIMIT));
+        end
+      end
+
+      // Sample beats
+      if (vif.s_axis_tvalid === 1'b1 && vif.s_axis_tready === 1'b1) begin
+        env.s_taken = 1;
+        taken_beats++;
+        scoreboard.input_beat(cycle, vif.s_axis_tdata, vif.s_axis_tuser, vif.s_axis_tlast);
+      end
+
+      // Symbol beats
+      scoreboard.ready_level(cycle, vif.m_axis_tready === 1'b1);
+      if (vif.m_axis_tvalid === 1'b1 && vif.m_axis_tready === 1'b1) begin
+        scoreboard.output_beat(cycle, vif.m_axis_tdata, vif.m_axis_tkeep, vif.m_axis_tuser,
+                               vif.m_axis_tlast);
+      end
+    endfunction
+  endclass
+
+  // Testbench components and the steps that tests share
+  class jeq_env;
+    virtual bhr_jeq_tb_if vif;
+    string test_name;
+    jeq_prng prng;
+    jeq_coverage coverage;
+    jeq_scoreboard scoreboard;
+    jeq_source source;
+    jeq_sink sink;
+    jeq_apb_driver apb;
+    jeq_monitor monitor;
+    longint cycle;
+    bit s_taken;
+    bit in_reset;
+    int next_tag;
+
+    function new(virtual bhr_jeq_tb_if vif, string test_name, int unsigned seed);
+      this.vif = vif;
+      this.test_name = test_name;
+      prng = new(seed);
+      coverage = new();
+      scoreboard = new(this, coverage);
+      source = new(vif, this);
+      sink = new(vif, this);
+      apb = new(vif, this);
+      monitor = new(vif, this, scoreboard);
+      in_reset = 1;
+    endfunction
+
+    task start();
+      vif.rst_ni <= 0;
+      fork
+        source.run();
+        sink.run();
+        apb.run();
+        monitor.run();
+      join_none
+    endtask
+
+    task apply_reset(int cycles);
+      @(negedge vif.clk_i);
+      vif.rst_ni <= 0;
+      repeat (cycles) @(negedge vif.clk_i);
+      vif.rst_ni <= 1;
+      repeat (RESET_GUARD_CYCLES + 1) @(negedge vif.clk_i);
+    endtask
+
+    task wait_cycles(int cycles);
+      repeat (cycles) @(negedge vif.clk_i);
+    endtask
+
+    task write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+      jeq_apb_item item = new();
+      item.write = 1;
+      item.addr  = 12'(addr);
+      item.wdata = data;
+      item.strb  = strb;
+      apb.access(item);
+    endtask
+
+    task read(int addr, output logic [31:0] data);
+      jeq_apb_item item = new();
+      item.write = 0;
+      item.addr  = 12'(addr);
+      apb.access(item);
+      data = item.rdata;
+    endtask
+
+    function int take_tag();
+      int tag = next_tag;
+      next_tag = (next_tag + 1) % 16;
+      return tag;
+    endfunction
+
+    // Settings that most tests start from: a mark the preamble cannot imitate, short data
+    task program_common(int data_len = 512);
+      write(RegSyncPattern, 32'h0000_B38F);
+      write(RegSyncCtrl, 32'h0040_0110);
+      write(RegDataLen, data_len);
+      write(RegLoopGain, 32'h0605_0404);
+    endtask
+
+    // Plan of a gate that matches the programmed registers
+    function jeq_plan plan();
+      jeq_plan p = new();
+      logic [31:0] target = scoreboard.reg_value(RegTarget);
+      logic [31:0] skew = scoreboard.reg_value(RegSkew);
+      logic [31:0] sync = scoreboard.reg_value(RegSyncCtrl);
+      int acq = scoreboard.reg_value(RegLoopLen);
+      int len = sync[5:0];
+      p.tag = take_tag();
+      p.spb = 1.0 + real'(scoreboard.reg_value(RegRatio)) / 16777216.0;
+      p.offset = 0.5 + prng.uniform();
+      p.g = '{
+          jeq_scoreboard::signed8(target[7:0]),
+          jeq_scoreboard::signed8(target[15:8]),
+          jeq_scoreboard::signed8(target[23:16])
+      };
+      p.r1_delay = skew[5:0];
+      p.r2_delay = skew[13:8];
+      p.r2_frac = skew[21:16];
+      if (acq < ACQ_MIN) acq = ACQ_MIN;
+      p.preamble_bits = 4 * acq + 16;
+      p.pattern = scoreboard.reg_value(RegSyncPattern);
+      p.sync_len = len < SYNC_MIN ? SYNC_MIN : (len > SYNC_MAX ? SYNC_MAX : len);
+      p.data_bits = scoreboard.reg_value(RegDataLen);
+      return p;
+    endfunction
+
+    // Beats after which the written symbol k has been sampled
+    static function int beats_to_symbol(jeq_plan p, int k);
+      return int'((p.offset + real'(k) * p.spb) / 4.0) + 1;
+    endfunction
+
+    function void send(jeq_stim stim);
+      source.queue.push_back(stim);
+    endfunction
+
+    function void send_plan(jeq_plan p);
+      send(jeq_channel::write(p, prng));
+    endfunction
+
+    function void send_noise(int beats);
+      send(jeq_channel::noise_gate(take_tag(), beats, prng));
+    endfunction
+
+    task wait_sent();
+      while (!source.idle()) @(negedge vif.clk_i);
+    endtask
+
+    // Wait until every sector has left and been reported
+    task drain();
+      longint start_cycle = cycle;
+      wait_sent();
+      while (!apb.idle()) @(negedge vif.clk_i);
+      while (!scoreboard.drained(
+          cycle
+      )) begin
+        @(negedge vif.clk_i);
+        if (cycle - start_cycle > DRAIN_LIMIT) begin
+          scoreboard.error("the block did not drain");
+          break;
+        end
+      end
+      scoreboard.settle();
+    endtask
+
+    // Read every register and tap; the scoreboard compares each read
+    task read_all();
+      logic [31:0] data;
+      read(RegId, data);
+      foreach (RwAddr[i]) read(RwAddr[i], data);
+      read(RegCmd, data);
+      for (int a = RegSectorCount; a <= RegClampCount; a += 4) read(a, data);
+      for (int a = RegLastTag; a <= RegFinalPhase; a += 4) read(a, data);
+      for (int i = 0; i < NUM_TAPS; i++) read(RegTap + 4 * i, data);
+    endtask
+  endclass
+
+  // Base test: reset, the test's body, then drain and read everything back
+  virtual class jeq_test;
+    jeq_env env;
+    string name;
+    int min_sectors;
+
+    function void setup(virtual bhr_jeq_tb_if vif, string name, int unsigned seed);
+      this.name = name;
+      env = new(vif, name, seed);
+      min_sectors = 1;
+    endfunction
+
+    pure virtual task body();
+
+    task run();
+      $display("test %s: start", name);
+      env.start();
+      env.apply_reset(4);
+      body();
+      env.drain();
+      env.read_all();
+      finish();
+    endtask
+
+    task finish();
+      env.scoreboard.summary();
+      if (env.scoreboard.sectors_checked < min_sectors)
+        env.scoreboard.error($sformatf(
+                             "only %0d sectors were checked, the test needs %0d",
+                             env.scoreboard.sectors_checked,
+                             min_sectors
+                             ));
+      if (env.scoreboard.errors == 0) $display("TEST PASSED");
+      else begin
+        $display("%0d errors", env.scoreboard.errors);
+        $display("TEST FAILED");
+      end
+    endtask
+
+    // Expect the model to find the mark in a sector, for tests whose point needs it
+    function void expect_found(int seq);
+      jeq_sector s;
+      if (seq >= env.scoreboard.sectors.size()) begin
+        env.scoreboard.error($sformatf("sector %0d never started", seq));
+        return;
+      end
+      s = env.scoreboard.sectors[seq];
+      if (!s.modeled || !s.res.found)
+        env.scoreboard.error($sformatf("sector %0d: the model found no mark", seq));
+    endfunction
+  endclass
+
+  // A few ordinary sectors
+  class jeq_test_smoke extends jeq_test;
+    virtual task body();
+      min_sectors = 3;
+      env.program_common(512);
+      for (int i = 0; i < 3; i++) env.send_plan(env.plan());
+      env.drain();
+      for (int i = 0; i < 3; i++) expect_found(i);
+    endtask
+  endclass
+
+  // Gates of one beat up to whole sectors
+  class jeq_test_sector_lengths extends jeq_test;
+    virtual task body();
+      int lengths[] = '{1, 2, 3, 5, 8, 17, 30, 70};
+      min_sectors = 14;
+      env.program_common(300);
+      foreach (lengths[i]) env.send_noise(lengths[i]);
+      for (int i = 0; i < 6; i++) begin
+        jeq_plan p;
+        env.write(RegDataLen, env.prng.range(1, 1500));
+        p = env.plan();
+        p.gap_percent = i % 2 == 0 ? 0 : 10;
+        p.gap_max = 3;
+        env.send_plan(p);
+        env.wait_sent();
+      end
+    endtask
+  endclass
+
+  // One sector of the longest data length, at a ratio near nominal
+  class jeq_test_full_length extends jeq_test;
+    virtual task body();
+      jeq_plan p;
+      min_sectors = 2;
+      env.program_common(DATA_LEN_MAX);
+      env.write(RegRatio, ratio_of(1.0 + NominalRatio / 16777216.0 + 0.0005));
+      p = env.plan();
+      p.spb = 1.0 + NominalRatio / 16777216.0;
+      p.data_bits = DATA_LEN_MAX;
+      env.send_plan(p);
+      env.send_plan(env.plan());
+      env.drain();
+      expect_found(0);
+    endtask
+  endclass
+
+  // Read gates that end in acquisition, in the sync search and in the data
+  class jeq_test_gate_ends extends jeq_test;
+    virtual task body();
+      min_sectors = 9;
+      env.program_common(600);
+      for (int i = 0; i < 9; i++) begin
+        jeq_plan p = env.plan();
+        int symbol;
+        case (i % 3)
+          0: symbol = env.prng.range(20, 4 * 64 - 8);
+          1: symbol = p.preamble_bits + env.prng.range(-20, 40);
+          default: symbol = p.preamble_bits + p.sync_len + env.prng.range(30, 560);
+        endcase
+        p.beats = env.beats_to_symbol(p, symbol);
+        env.send_plan(p);
+      end
+    endtask
+  endclass
+
+  // The mark at each lane offset, and at the last position of the window
+  class jeq_test_sync_lanes extends jeq_test;
+    virtual task body();
+      min_sectors = 9;
+      env.program_common(200);
+      for (int i = 0; i < 8; i++) begin
+        jeq_plan p = env.plan();
+        p.preamble_bits += i;
+        env.send_plan(p);
+      end
+      env.drain();
+
+      // Predict the sync position on a copy of the model, then end the window there
+      begin
+        jeq_plan p;
+        jeq_stim stim;
+        jeq_model probe = new();
+        jeq_sector_result r;
+        model_cfg_t cfg;
+        int window;
+        env.write(RegSyncCtrl, 32'h03FF_0110);
+        p = env.plan();
+        stim = jeq_channel::write(p, env.prng);
+        probe.carry_valid = env.scoreboard.model.carry_valid;
+        probe.carry_freq = env.scoreboard.model.carry_freq;
+        probe.taps = env.scoreboard.model.taps;
+        cfg = env.scoreboard.capture(stim.tag);
+        r = probe.run_sector(cfg, stim.r1, stim.r2);
+        if (!r.found) env.scoreboard.error("the probe found no mark");
+        window = r.sync_pos - 4 * 64 - 16 + 2;
+        env.write(RegSyncCtrl, 32'h0000_0110 | (window << 16));
+        env.send(stim);
+        env.drain();
+        if (env.scoreboard.sectors[$].res.sync_pos != r.sync_pos ||
+            !env.scoreboard.sectors[$].res.found)
+          env.scoreboard.error("the mark did not end at the window's last position");
+      end
+    endtask
+  endclass
+
+  // Both ends of the supported ratio, with the frequency offset of either sign
+  class jeq_test_ratio_ends extends jeq_test;
+    virtual task body();
+      real ends[] = '{1.005, 1.24375};
+      real offsets[] = '{0.002, -0.002, 0.0};
+      min_sectors = 6;
+      env.program_common(400);
+      foreach (ends[i]) begin
+        foreach (offsets[k]) begin
+          jeq_plan p;
+          env.write(RegRatio, ratio_of(ends[i]));
+          p = env.plan();
+          p.spb = ends[i] * (1.0 + offsets[k]);
+          env.send_plan(p);
+          env.wait_sent();
+        end
+      end
+    endtask
+  endclass
+
+  // Integer skews of 0 and 63 on each reader, and fractional skew
+  class jeq_test_skew extends jeq_test;
+    virtual task body();
+      logic [31:0] skews[] = '{
+          32'h0000_003F,
+          32'h0000_3F00,
+          32'h0011_0000,
+          32'h0029_2805,
+          32'h003F_3F3F,
+          32'h0
+      };
+      min_sectors = 6;
+      env.program_common(300);
+      foreach (skews[i]) begin
+        env.write(RegSkew, skews[i]);
+        env.send_plan(env.plan());
+        env.wait_sent();
+      end
+    endtask
+  endclass
+
+  // Output stalls from one beat to thousands, with one-beat gates arriving meanwhile
+  class jeq_test_stall_lost extends jeq_test;
+    virtual task body();
+      int stalls[] = '{1, 8, 63, 64, 65, 66, 200, 3000};
+      min_sectors = 10;
+      env.program_common(1200);
+      foreach (stalls[i]) begin
+        jeq_plan p = env.plan();
+        env.send_plan(p);
+        // Stall during the data, then send one-beat gates into the stall
+        env.wait_cycles(env.beats_to_symbol(p, p.preamble_bits + 200));
+        env.sink.hold(stalls[i]);
+        env.wait_sent();
+        for (int k = 0; k < (stalls[i] > 100 ? 24 : 3); k++) env.send_noise(1);
+        env.wait_sent();
+        env.wait_cycles(stalls[i]);
+        env.drain();
+      end
+      if (env.scoreboard.lost_seen == 0) env.scoreboard.error("no sector was lost");
+      if (env.scoreboard.overflow_seen == 0) env.scoreboard.error("no sector overflowed");
+    endtask
+  endclass
+
+  // Sectors back to back with the output always ready: a beat every cycle
+  class jeq_test_back_to_back extends jeq_test;
+    virtual task body();
+      longint first, beats_before;
+      min_sectors = 6;
+      env.program_common(500);
+      for (int i = 0; i < 6; i++) env.send_plan(env.plan());
+      @(negedge env.vif.clk_i);
+      first = env.cycle;
+      beats_before = env.monitor.taken_beats;
+      env.wait_sent();
+      begin
+        longint cycles = env.cycle - first;
+        longint beats = env.monitor.taken_beats - beats_before;
+        $display("throughput: %0d beats in %0d cycles", beats, cycles);
+        if (beats < cycles - 1)
+          env.scoreboard.error($sformatf("%0d beats taken in %0d cycles", beats, cycles));
+      end
+      env.drain();
+      if (env.scoreboard.latency_checked == 0) env.scoreboard.error("no latency was measured");
+    endtask
+  endclass
+
+  // Latency of every data symbol with the output ready
+  class jeq_test_latency extends jeq_test;
+    virtual task body();
+      min_sectors = 4;
+      env.program_common(800);
+      for (int i = 0; i < 4; i++) begin
+        jeq_plan p = env.plan();
+        if (i == 3) p.beats = env.beats_to_symbol(p, p.preamble_bits + 16 + 400);
+        env.send_plan(p);
+        env.wait_sent();
+        env.wait_cycles(env.prng.range(0, 40));
+      end
+      env.drain();
+      if (env.scoreboard.latency_checked < 2000)
+        env.scoreboard.error($sformatf("only %0d latencies measured", env.scoreboard.latency_checked
+                             ));
+    endtask
+  endclass
+
+  // Writes of taps, ratio and gains while sectors run take effect from the next sector
+  class jeq_test_apb_during extends jeq_test;
+    virtual task body();
+      min_sectors = 8;
+      env.program_common(700);
+      env.write(RegLms, 32'h0000_0404);
+      for (int i = 0; i < 8; i++) begin
+        jeq_plan p = env.plan();
+        env.send_plan(p);
+        env.wait_cycles(env.prng.range(10, 300));
+        for (int k = 0; k < 6; k++) begin
+          int tap = env.prng.range(0, 19);
+          case (env.prng.range(
+              0, 3
+          ))
+            0: env.write(RegTap + 4 * tap, 32'(env.prng.range(-20000, 20000)));
+            1:
+            env.write(RegLoopGain, {
+                      3'd0,
+                      5'(env.prng.range(5, 7)),
+                      3'd0,
+                      5'(env.prng.range(4, 6)),
+                      3'd0,
+                      5'(env.prng.range(3, 5)),
+                      3'd0,
+                      5'(env.prng.range(3, 5))
+                      });
+            2:
+            env.write(RegRatio, ratio_of(
+                      1.0 + NominalRatio / 16777216.0 + env.prng.range(-20, 20) * 0.0001));
+            default:
+            env.write(RegLms, {20'd0, 4'(env.prng.range(3, 5)), 3'd0, 5'(env.prng.range(0, 6))});
+          endcase
+          env.wait_cycles(env.prng.range(0, 50));
+        end
+        // Several TAP writes in a row to make one wait for its set to start
+        if (i == 5) begin
+          for (int k = 0; k < 6; k++) begin
+            env.send_noise(1);
+            env.write(RegTap + 4 * env.prng.range(0, 19), 32'(env.prng.range(-9000, 9000)));
+          end
+        end
+        env.wait_sent();
+      end
+    endtask
+  endclass
+
+  // Frequency carry on and off, and a sector at the clamp followed by a normal one
+  class jeq_test_freq_carry extends jeq_test;
+    virtual task body();
+      jeq_plan p;
+      real nominal = 1.0 + NominalRatio / 16777216.0;
+      min_sectors = 7;
+      env.program_common(1500);
+      // Carry between sectors read at a small offset
+      for (int i = 0; i < 3; i++) begin
+        p = env.plan();
+        p.spb = nominal * 1.001;
+        env.send_plan(p);
+      end
+      env.wait_sent();
+      // A RATIO write cancels the carry
+      env.write(RegRatio, ratio_of(nominal));
+      p = env.plan();
+      p.spb = nominal * 1.001;
+      env.send_plan(p);
+      env.wait_sent();
+      // Run far from the programmed ratio so that the loop reaches the clamp, then a normal sector
+      env.write(RegRatio, ratio_of(1.005));
+      p = env.plan();
+      p.spb = 1.25 * 1.002;
+      env.send_plan(p);
+      env.wait_sent();
+      env.write(RegRatio, ratio_of(nominal));
+      p = env.plan();
+      env.send_plan(p);
+      p = env.plan();
+      env.send_plan(p);
+      env.drain();
+      for (int i = 0; i < 3; i++) expect_found(i);
+      if (!env.scoreboard.sectors[1].res.carried_in) env.scoreboard.error("no frequency carried");
+      if (env.scoreboard.sectors[3].res.carried_in)
+        env.scoreboard.error("a frequency was carried over a RATIO write");
+      if (!env.scoreboard.sectors[4].res.clamp) env.scoreboard.error("the loop reached no clamp");
+      expect_found(5);
+      expect_found(6);
+    endtask
+  endclass
+
+  // Acquisition lengths around the switch from the acquisition to the tracking delay
+  class jeq_test_mode_switch extends jeq_test;
+    virtual task body();
+      int lengths[] = '{24, 25, 30, 33, 34, 35, 38, 39, 48, 96};
+      min_sectors = 10;
+      env.program_common(400);
+      foreach (lengths[i]) begin
+        env.write(RegLoopLen, lengths[i]);
+        env.send_plan(env.plan());
+        env.wait_sent();
+      end
+    endtask
+  endclass
+
+  // Asymmetric targets, against a symmetric one
+  class jeq_test_asym_targets extends jeq_test;
+    virtual task body();
+      logic [31:0] targets[] = '{32'h0006_1310, 32'h0005_0E10, 32'h0010_2010, 32'h0006_1310};
+      min_sectors = 8;
+      env.program_common(500);
+      foreach (targets[i]) begin
+        env.write(RegTarget, targets[i]);
+        for (int k = 0; k < 2; k++) begin
+          jeq_plan p = env.plan();
+          p.spb = p.spb * (k == 0 ? 1.001 : 0.999);
+          env.send_plan(p);
+        end
+        env.wait_sent();
+      end
+      env.drain();
+      for (int i = 0; i < 8; i++) expect_found(i);
+    endtask
+  endclass
+
+  // Register map, reset values, errors, strobes, sticky flags, counters and their clear
+  class jeq_test_registers extends jeq_test;
+    // Post a write so that it completes in the cycle of the next stimulus's first beat
+    task write_at_first_beat(int addr, logic [31:0] data, jeq_stim stim, int kind);
+      @(negedge env.vif.clk_i);
+      #1;
+      stim.gap_before[0] = 1;
+      void'(env.apb.post(1, addr, data));
+      env.send(stim);
+      env.wait_sent();
+      while (!env.apb.idle()) @(negedge env.vif.clk_i);
+      if (env.scoreboard.sectors[$].first_cycle == env.apb.queue.size() + 0 &&
+          env.scoreboard.sectors[$].first_cycle == -1)
+        return;
+      env.coverage.sample_meeting(kind);
+    endtask
+
+    virtual task body();
+      logic [31:0] data;
+      int addrs[] = '{'h034, 'h038, 'h03C, 'h058, 'h05C, 'h074, 'h0FC, 'h150, 'hFFC};
+      min_sectors = 6;
+
+      // Reset values and the map
+      env.read_all();
+      foreach (addrs[i]) begin
+        env.read(addrs[i], data);
+        env.write(addrs[i], 32'hFFFF_FFFF);
+      end
+      env.write(RegId, 32'h0);
+      for (int a = RegSectorCount; a <= RegClampCount; a += 4) env.write(a, 32'hFFFF_FFFF);
+      for (int a = RegLastTag; a <= RegFinalPhase; a += 4) env.write(a, 32'hFFFF_FFFF);
+      env.read_all();
+
+      // Every read-write register with all ones, zeros and byte strobes
+      for (int i = 0; i < RW_COUNT - 1; i++) begin
+        env.write(RwAddr[i], 32'hFFFF_FFFF);
+        env.read(RwAddr[i], data);
+        env.write(RwAddr[i], 32'h0, 4'b0101);
+        env.read(RwAddr[i], data);
+        env.write(RwAddr[i], 32'(env.prng.next()), 4'(env.prng.next()));
+        env.read(RwAddr[i], data);
+        env.write(RwAddr[i], RwReset[i]);
+      end
+      env.write(RegCmd, 32'h1);
+      env.read(RegCmd, data);
+
+      // Sticky flags and counters from sectors that miss the mark and are cut
+      env.program_common(300);
+      begin
+        jeq_plan p = env.plan();
+        p.pattern = ~p.pattern;
+        env.send_plan(p);
+        p = env.plan();
+        p.beats = env.beats_to_symbol(p, p.preamble_bits + 100);
+        env.send_plan(p);
+      end
+      env.drain();
+      env.read_all();
+      env.write(RegStatus, 32'h0000_0008);
+      env.read(RegStatus, data);
+      env.write(RegStatus, 32'h0000_001F, 4'b0000);
+      env.read(RegStatus, data);
+      env.write(RegStatus, 32'h0000_001F);
+      env.read(RegStatus, data);
+
+      // A write, a TAP write and a counter clear in the cycle of a first beat
+      write_at_first_beat(RegDataLen, 32'd120, jeq_channel::write(env.plan(), env.prng), 0);
+      write_at_first_beat(RegTap + 4 * 7, 32'h0000_1234, jeq_channel::write(env.plan(), env.prng),
+                          1);
+      env.drain();
+      env.read(RegSectorCount, data);
+      write_at_first_beat(RegCmd, 32'h1, jeq_channel::noise_gate(env.take_tag(), 2, env.prng), 2);
+      env.drain();
+      env.read(RegSectorCount, data);
+      if (data != 0) env.scoreboard.error("a clear in the cycle of a first beat left a count");
+      env.read_all();
+    endtask
+  endclass
+
+  // Reset in the middle of a sector, with an access and a beat in the first cycle after it
+  class jeq_test_reset_mid extends jeq_test;
+    virtual task body();
+      min_sectors = 4;
+      env.program_common(600);
+      for (int i = 0; i < 3; i++) begin
+        jeq_plan p = env.plan();
+        env.send_plan(p);
+        env.wait_cycles(env.prng.range(50, 400));
+        env.write(RegTap + 4 * env.prng.range(0, 19), 32'(env.prng.range(-5000, 5000)));
+        @(negedge env.vif.clk_i);
+        env.vif.rst_ni <= 0;
+        env.coverage.sample_meeting(6);
+        @(negedge env.vif.clk_i);
+        void'(env.apb.post(0, RegSectorCount, 0));
+        void'(env.apb.post(1, RegSyncPattern, 32'h0000_B38F));
+        env.wait_cycles(env.prng.range(1, 4));
+        env.vif.rst_ni <= 1;
+        env.wait_cycles(RESET_GUARD_CYCLES + 1);
+        env.coverage.sample_meeting(7);
+        env.program_common(600);
+        env.wait_sent();
+        env.drain();
+      end
+      env.send_plan(env.plan());
+      env.send_plan(env.plan());
+    endtask
+  endclass
+
+  // Long mixed regression: lengths, stalls, gaps, settings and register traffic
+  class jeq_test_random extends jeq_test;
+    virtual task body();
+      int sectors;
+      if (!$value$plusargs("SECTORS=%d", sectors)) sectors = 40;
+      min_sectors = sectors / 2;
+      env.program_common(400);
+      env.sink.stall_percent = 1;
+      env.sink.stall_min = 1;
+      env.sink.stall_max = 80;
+      for (int i = 0; i < sectors; i++) begin
+        jeq_plan p;
+        int pick = env.prng.range(0, 99);
+
+        // Settings between sectors
+        if (env.prng.chance(30)) env.write(RegDataLen, env.prng.range(1, 1200));
+        if (env.prng.chance(15)) env.write(RegLoopLen, env.prng.range(20, 80));
+        if (env.prng.chance(15))
+          env.write(RegSkew, {
+                    10'd0,
+                    6'(env.prng.range(0, 63)),
+                    2'd0,
+                    6'(env.prng.range(0, 20)),
+                    2'd0,
+                    6'(env.prng.range(0, 20))
+                    });
+        if (env.prng.chance(10))
+          env.write(RegTarget, env.prng.chance(50) ? 32'h0006_1310 : 32'h0010_2010);
+        if (env.prng.chance(10))
+          env.write(RegSyncCtrl, {
+                    6'd0, 10'(env.prng.range(0, 100)), 6'd0, 2'(env.prng.range(0, 3)), 2'd0, 6'd16
+                    });
+        if (env.prng.chance(10))
+          env.write(RegRatio, ratio_of(
+                    1.0 + NominalRatio / 16777216.0 + env.prng.range(-50, 50) * 0.0001));
+        if (env.prng.chance(10))
+          env.write(RegTap + 4 * env.prng.range(0, 19), 32'(env.prng.range(-3000, 3000)));
+        if (env.prng.chance(5)) env.write(RegCtrl, env.prng.range(0, 1));
+
+        // Sector shape
+        p = env.plan();
+        p.spb *= 1.0 + env.prng.range(-15, 15) * 0.0001;
+        p.gap_percent = env.prng.chance(30) ? env.prng.range(1, 20) : 0;
+        p.gap_max = 4;
+        if (pick < 10) begin
+          env.send_noise(env.prng.range(1, 6));
+          continue;
+        end else if (pick < 30) begin
+          p.beats = env.prng.range(1, p.full_beats());
+        end
+        env.send_plan(p);
+        if (env.prng.chance(10)) env.sink.hold(env.prng.range(50, 2000));
+        if (env.prng.chance(20)) begin
+          logic [31:0] data;
+          env.read(8'h40 + 4 * env.prng.range(0, 12), data);
+        end
+        if (env.prng.chance(10)) begin
+          env.drain();
+          env.read_all();
+          if (env.prng.chance(50)) env.write(RegStatus, 32'h1F);
+          if (env.prng.chance(50)) env.write(RegCmd, 32'h1);
+        end
+      end
+    endtask
+  endclass
+
+  // Test by name
+  class jeq_test_factory;
+    static function jeq_test create(string name);
+      jeq_test_smoke smoke;
+      jeq_test_sector_lengths sector_lengths;
+      jeq_test_full_length full_length;
+      jeq_test_gate_ends gate_ends;
+      jeq_test_sync_lanes sync_lanes;
+      jeq_test_ratio_ends ratio_ends;
+      jeq_test_skew skew;
+      jeq_test_stall_lost stall_lost;
+      jeq_test_back_to_back back_to_back;
+      jeq_test_latency latency;
+      jeq_test_apb_during apb_during;
+      jeq_test_freq_carry freq_carry;
+      jeq_test_mode_switch mode_switch;
+      jeq_test_asym_targets asym_targets;
+      jeq_test_registers registers;
+      jeq_test_reset_mid reset_mid;
+      jeq_test_random random;
+      case (name)
+        "smoke": begin
+          smoke = new();
+          return smoke;
+        end
+        "sector_lengths": begin
+          sector_lengths = new();
+          return sector_lengths;
+        end
+        "full_length": begin
+          full_length = new();
+          return full_length;
+        end
+        "gate_ends": begin
+          gate_ends = new();
+          return gate_ends;
+        end
+        "sync_lanes": begin
+          sync_lanes = new();
+          return sync_lanes;
+        end
+        "ratio_ends": begin
+          ratio_ends = new();
+          return ratio_ends;
+        end
+        "skew": begin
+          skew = new();
+          return skew;
+        end
+        "stall_lost": begin
+          stall_lost = new();
+          return stall_lost;
+        end
+        "back_to_back": begin
+          back_to_back = new();
+          return back_to_back;
+        end
+        "latency": begin
+          latency = new();
+          return latency;
+        end
+        "apb_during": begin
+          apb_during = new();
+          return apb_during;
+        end
+        "freq_carry": begin
+          freq_carry = new();
+          return freq_carry;
+        end
+        "mode_switch": begin
+          mode_switch = new();
+          return mode_switch;
+        end
+        "asym_targets": begin
+          asym_targets = new();
+          return asym_targets;
+        end
+        "registers": begin
+          registers = new();
+          return registers;
+        end
+        "reset_mid": begin
+          reset_mid = new();
+          return reset_mid;
+        end
+        "random": begin
+          random = new();
+          return random;
+        end
+        default: return null;
+      endcase
+    endfunction
+  endclass
+
+endpackage
