@@ -1,6 +1,7 @@
 # Equalizer top-level tests: one entry name:tbtop:plusargs each (plusargs comma-separated), built
 # from dv/jeq/tb_jeq.f. Each entry runs one test class of dv/jeq/tb/bhr_jeq_tb_pkg.sv (+TEST) with
-# a fixed seed (+SEED).
+# a fixed seed (+SEED). Each test also runs with CTRL.FREEZE set (+FREEZE, the _frozen entries),
+# which checks every value but the LMS updates on the same stimulus.
 JEQ_TESTS += \
   jeq_smoke:tb_jeq:+TEST=smoke,+SEED=701 \
   jeq_sector_lengths:tb_jeq:+TEST=sector_lengths,+SEED=702 \
@@ -18,4 +19,21 @@ JEQ_TESTS += \
   jeq_asym_targets:tb_jeq:+TEST=asym_targets,+SEED=714 \
   jeq_registers:tb_jeq:+TEST=registers,+SEED=715 \
   jeq_reset_mid:tb_jeq:+TEST=reset_mid,+SEED=716 \
-  jeq_random:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60
+  jeq_random:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60 \
+  jeq_smoke_frozen:tb_jeq:+TEST=smoke,+SEED=701,+FREEZE \
+  jeq_sector_lengths_frozen:tb_jeq:+TEST=sector_lengths,+SEED=702,+FREEZE \
+  jeq_full_length_frozen:tb_jeq:+TEST=full_length,+SEED=703,+FREEZE \
+  jeq_gate_ends_frozen:tb_jeq:+TEST=gate_ends,+SEED=704,+FREEZE \
+  jeq_sync_lanes_frozen:tb_jeq:+TEST=sync_lanes,+SEED=705,+FREEZE \
+  jeq_ratio_ends_frozen:tb_jeq:+TEST=ratio_ends,+SEED=706,+FREEZE \
+  jeq_skew_frozen:tb_jeq:+TEST=skew,+SEED=707,+FREEZE \
+  jeq_stall_lost_frozen:tb_jeq:+TEST=stall_lost,+SEED=708,+FREEZE \
+  jeq_back_to_back_frozen:tb_jeq:+TEST=back_to_back,+SEED=709,+FREEZE \
+  jeq_latency_frozen:tb_jeq:+TEST=latency,+SEED=710,+FREEZE \
+  jeq_apb_during_frozen:tb_jeq:+TEST=apb_during,+SEED=711,+FREEZE \
+  jeq_freq_carry_frozen:tb_jeq:+TEST=freq_carry,+SEED=712,+FREEZE \
+  jeq_mode_switch_frozen:tb_jeq:+TEST=mode_switch,+SEED=713,+FREEZE \
+  jeq_asym_targets_frozen:tb_jeq:+TEST=asym_targets,+SEED=714,+FREEZE \
+  jeq_registers_frozen:tb_jeq:+TEST=registers,+SEED=715,+FREEZE \
+  jeq_reset_mid_frozen:tb_jeq:+TEST=reset_mid,+SEED=716,+FREEZE \
+  jeq_random_frozen:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60,+FREEZE
