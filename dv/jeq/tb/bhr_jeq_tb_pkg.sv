@@ -1862,7 +1862,7 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       real ends[] = '{1.005, 1.24375};
       real offsets[] = '{0.002, -0.002, 0.0};
-      min_sectors = 6;
+      min_sectors = 8;
       env.program_common(400);
       foreach (ends[i]) begin
         foreach (offsets[k]) begin
@@ -1873,6 +1873,26 @@ package bhr_jeq_tb_pkg;
           env.send_plan(p);
           env.wait_sent();
         end
+      end
+      // Both clamps, with the gate read faster and slower than the NCO can follow
+      env.write(RegRatio, 32'h0);
+      begin
+        jeq_plan p = env.plan();
+        p.spb = 0.998;
+        env.send_plan(p);
+        env.wait_sent();
+      end
+      env.write(RegRatio, 32'h007F_FFFF);
+      begin
+        jeq_plan p = env.plan();
+        p.spb = 1.25 * 1.002;
+        env.send_plan(p);
+        env.wait_sent();
+      end
+      env.drain();
+      for (int i = 6; i < 8; i++) begin
+        if (!env.scoreboard.sectors[i].res.clamp)
+          env.scoreboard.error($sformatf("sector %0d did not reach the clamp", i));
       end
     endtask
   endclass
