@@ -1862,7 +1862,7 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       real ends[] = '{1.005, 1.24375};
       real offsets[] = '{0.002, -0.002, 0.0};
-      min_sectors = 8;
+      min_sectors = 11;
       env.program_common(400);
       foreach (ends[i]) begin
         foreach (offsets[k]) begin
@@ -1889,8 +1889,27 @@ package bhr_jeq_tb_pkg;
         env.send_plan(p);
         env.wait_sent();
       end
+      // Frequencies just inside both ends, where only the advance reaches the clamp
+      env.write(RegRatio, 32'h003F_FFF0);
+      begin
+        jeq_plan p = env.plan();
+        p.spb = 1.2499;
+        env.send_plan(p);
+        env.wait_sent();
+      end
+      env.write(RegRatio, 32'h0000_0010);
+      begin
+        jeq_plan p = env.plan();
+        p.spb = 1.0001;
+        env.send_plan(p);
+        env.wait_sent();
+      end
+      // A full proportional step with no integral one, which only the advance clamp bounds
+      env.write(RegRatio, ratio_of(1.0 + NominalRatio / 16777216.0));
+      env.write(RegLoopGain, 32'h1F00_1F00);
+      env.send_plan(env.plan());
       env.drain();
-      for (int i = 6; i < 8; i++) begin
+      for (int i = 6; i < 11; i++) begin
         if (!env.scoreboard.sectors[i].res.clamp)
           env.scoreboard.error($sformatf("sector %0d did not reach the clamp", i));
       end
@@ -2257,7 +2276,7 @@ package bhr_jeq_tb_pkg;
           env.write(RegTarget, env.prng.chance(50) ? 32'h0006_1310 : 32'h0010_2010);
         if (env.prng.chance(10))
           env.write(RegSyncCtrl, {
-                    6'd0, 10'(env.prng.range(0, 100)), 6'd0, 2'(env.prng.range(0, 3)), 2'd0, 6'd16
+                    6'd0, 10'(env.prng.range(24, 100)), 6'd0, 2'(env.prng.range(0, 3)), 2'd0, 6'd16
                     });
         if (env.prng.chance(10))
           env.write(RegRatio, ratio_of(
