@@ -1,0 +1,110 @@
+Equalizer verification
+======================
+
+The top-level testbench ``tb_jeq`` drives ``bhr_jeq`` through its ports alone and checks every output beat and every register read against a transaction model. The model and the tests are written from *Equalizer interface specification*, so a choice made inside the RTL shows up as a mismatch instead of being copied into the expected values. The design's modules start from a random two-state value in every flop, as the detector's do, and the testbench runs in the simulator and in Verilator (``SIM=verilator``).
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - File
+     - Contents
+   * - ``dv/jeq/tb/bhr_jeq_model_pkg.sv``
+     - The transaction model. ``jeq_model::run_sector`` takes a sector's captured settings and the raw samples of both readers and returns its data symbols, flags, readouts, the base position, coasting and last raw sample of every group, and the taps after the sector. Between sectors the model keeps the frequency carry and the taps.
+   * - ``dv/jeq/tb/bhr_jeq_tb_pkg.sv``
+     - The signal generator, the sample source, the output sink with programmable stalls, the APB4 requester, the port monitor, the scoreboard with its register mirror, the covergroups and the test classes.
+   * - ``dv/jeq/tb/bhr_jeq_tb_if.sv``, ``dv/jeq/tb/tb_jeq.sv``
+     - The port bundle, and the top with the block and the concurrent checks of the output stream (payload held while stalled, quiet ports in reset, known control outputs).
+
+Drivers change their signals on the falling clock edge, and the monitor samples every port one time unit before the rising edge. In each cycle the monitor hands the scoreboard the APB completion first and the input beat second, so that a write in the cycle of a first beat is captured by that sector, as the specification requires.
+
+Stimulus
+~~~~~~~~
+
+A read gate is generated from written bits: the 1100 preamble, the mark, random data and a short postamble. The ideal values of the programmed target are interpolated with a windowed sinc and sampled at the gate's own symbol period, with a random phase and about one LSB of noise. Reader 2 sees the same signal at 0.8 of the level with its own noise. The integer and fractional skews of ``SKEW`` are applied to the written streams, so that the delayed streams line up. Because the signal already has the target's shape, the reset taps equalize it, and most sectors find their mark. Short gates of random samples cover the sectors of one to a few beats.
+
+How values are checked
+~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard builds each sector from the beats the block took, and captures the register mirror at its first beat. Tap writes and ``RATIO`` writes are kept with their cycles, so that the model receives the values pending since the previous sector that took a slot. The model runs on a sector once its gate has ended and every earlier sector is settled. Its data symbols, ``tkeep``, ``tlast``, tag and flags are compared on every output beat.
+
+Outcomes that depend on cycles are checked by rules:
+
+* Lost sectors. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat has not left) and those that may hold one (their last beat left less than 400 cycles ago). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. The output sequence must be the input sequence without the lost sectors.
+* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The output must have been stalled for at least 64 cycles since the first beat of the oldest sector in flight.
+* Reports. A report's cycle is not visible at the ports, so a read of a counter, ``STATUS`` or a readout must match the register state after some number of the reports that can have happened, in order. A report must have happened 400 cycles after its sector's last beat left. ``SECTOR_COUNT``, ``LOST_COUNT`` and ``STATUS.LOST`` change at first beats and are checked to the cycle, including a clear in the same cycle.
+* Taps. A ``TAP`` read is compared when no sector is in flight, with the taps the model holds for the next sector.
+* Latency. With the output ready since the sector's first beat and the gate arriving beat after beat, every data symbol must leave within 64 cycles of the beat that carried its group's last tap sample. The closing beat of a cut gate is measured from the gate's last beat when that is later.
+* Throughput. ``s_axis_tready_o`` must be high in every cycle outside reset, and low with ``pready_o`` and ``m_axis_tvalid_o`` in reset and the two cycles after it.
+
+A test fails on any mismatch, on an assertion of the design or the testbench, when the block does not drain within 200,000 cycles, or when it checked fewer sectors than it needs.
+
+Running the tests
+-----------------
+
+``make test`` runs every test of ``dv/jeq/tests.mk`` with the others, and ``make test-jeq_smoke`` runs one. Each test runs twice: as listed, and with ``CTRL.FREEZE`` set (the ``_frozen`` entries), which checks every value but the LMS updates on the same stimulus. A test whose failure is still open is listed in ``KNOWN_ISSUE_TESTS`` in that file.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``jeq_smoke``
+     - Three ordinary sectors of 512 data symbols, each of which must find its mark.
+   * - ``jeq_sector_lengths``
+     - Gates of 1, 2, 3, 5, 8, 17, 30 and 70 beats, then whole sectors of 1 to 1,500 data symbols with and without gaps between beats.
+   * - ``jeq_full_length``
+     - A sector of 40,960 data symbols read 0.05% away from the programmed ratio near nominal, then an ordinary sector.
+   * - ``jeq_gate_ends``
+     - Gates that end in acquisition, in the sync search and in the data (``TRUNCATED``, ``SYNC_MISS``, the empty beat).
+   * - ``jeq_sync_lanes``
+     - The mark at each of the four lane offsets, and at the last position of the window, which is set from a run of the model on the same samples.
+   * - ``jeq_ratio_ends``
+     - Ratios of 1.005 and 1.24375 with gates read 0.2% faster and slower, and a sector at each end of the frequency clamp.
+   * - ``jeq_skew``
+     - Integer skew 63 on either reader, fractional skew alone, mixed skews and the largest of all three.
+   * - ``jeq_stall_lost``
+     - Output stalls of 1, 8, 63, 64, 65, 66, 200 and 3,000 cycles during the data, with one-beat gates arriving meanwhile. At least one sector must be lost and one must overflow.
+   * - ``jeq_back_to_back``
+     - Six sectors without gaps, with a beat taken in every cycle (measured) and the latency of every symbol.
+   * - ``jeq_latency``
+     - Four sectors with the output ready, one of them cut in the data, and at least 2,000 symbol latencies measured.
+   * - ``jeq_apb_during``
+     - Writes of taps, ``RATIO``, ``LOOP_GAIN`` and ``LMS`` while sectors run, and a burst of tap writes with one-beat gates that makes a write wait.
+   * - ``jeq_freq_carry``
+     - The carry between sectors, its cancelling by a ``RATIO`` write, and a sector that reaches the clamp followed by sectors that must start from ``RATIO`` and find their mark.
+   * - ``jeq_mode_switch``
+     - ``ACQ_GROUPS`` of 24 to 96 around the groups where the loop coasts between the acquisition and the tracking delay.
+   * - ``jeq_asym_targets``
+     - Targets [16, 19, 6] and [16, 14, 5] against [16, 32, 16], each with both signs of a 0.1% offset. One of the two sectors of each target must find its mark.
+   * - ``jeq_registers``
+     - Reset values, the map, ``pslverr`` on unmapped addresses and read-only writes, byte strobes, ``STATUS`` clearing, the counters, and a write, a tap write and a counter clear in the cycle of a first beat.
+   * - ``jeq_reset_mid``
+     - Reset in the middle of a sector with an APB read and write waiting through it and a beat in the first cycle after it, three times.
+   * - ``jeq_random``
+     - Sixty sectors of random length, gaps, settings, tap writes, output stalls and register reads.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Covergroup
+     - Points
+   * - ``sector_cg``
+     - Outcome (normal, sync miss, truncated, overflow, truncated with overflow, lost), length (one beat, ending in acquisition, in the search, in the data, complete, 40,960 symbols) and their cross. The mark's lane and the window's last position. Ratio (low end, nominal, high end), skew (none, 63 on each reader, fractional, mixed), acquisition length (24, near the switch, longer), target (symmetric, each asymmetric one) and a carried frequency.
+   * - ``stall_cg``
+     - Output stalls shorter than 64 cycles, of 64 and 65, up to 1,000 and beyond.
+   * - ``apb_cg``
+     - Register class (identifier, settings, ``STATUS``, ``CMD``, counters, readouts, taps, unmapped) crossed with read and write, and the error response.
+   * - ``meeting_cg``
+     - A write, a tap write and a counter clear in the cycle of a first beat, a tap write that waits, a ``RATIO`` write between sectors, a reset in a sector and an access in the first cycle after it.
