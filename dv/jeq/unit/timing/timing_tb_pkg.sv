@@ -482,6 +482,8 @@ package timing_tb_pkg;
     int lost_sectors;
     int resets;
     int u_checked;
+    real lock_square;
+    int lock_count;
     u_expect_s u_expected[$];
 
     function new(virtual timing_if bus, string profile, int seed, int sectors, int fir_delay,
@@ -494,6 +496,8 @@ package timing_tb_pkg;
       this.vit_delay = vit_delay;
       errors = 0;
       resets = 0;
+      lock_square = 0.0;
+      lock_count = 0;
       input_sector = 0;
       input_beat = 0;
       wptr = 0;
@@ -558,6 +562,13 @@ package timing_tb_pkg;
       plan.mark_group = -1;
       plan.lost = 1'b0;
       case (kind)
+        "lock": begin
+          // Register reset gains
+          plan.cfg.kp_acq = 5'd4;
+          plan.cfg.ki_acq = 5'd3;
+          plan.cfg.kp_trk = 5'd6;
+          plan.cfg.ki_trk = 5'd6;
+        end
         "clamp": begin
           // Drive the loop into both clamps with the largest steps
           plan.cfg.g0 = SAMPLE_W'(rng.range(-128, 127));
@@ -873,6 +884,17 @@ package timing_tb_pkg;
              step.index + 2,
              source
              ));
+      end
+
+      // Timing error against the nearest symbol over the last 16 acquisition groups
+      if (step.index >= model.acq_end - 16 && step.index < model.acq_end) begin
+        for (int k = 0; k < LANES; k++) begin
+          real offset;
+          offset = model.plan.symbol_time(step.x[k]);
+          offset = offset - $floor(offset + 0.5);
+          lock_square += offset * offset;
+          lock_count++;
+        end
       end
 
       if (step.apply && step.acq) acq_applied++;
@@ -1238,6 +1260,10 @@ package timing_tb_pkg;
                carries_taken, carries_refused, max_queue, max_held);
       $display("lost sectors %0d, resets %0d, interpolated groups checked %0d", lost_sectors,
                resets, u_checked);
+      if (lock_count > 0) begin
+        $display("RMS timing error over the last 16 acquisition groups: %0.2f%% of a symbol",
+                 100.0 * $sqrt(lock_square / real'(lock_count)));
+      end
     endtask
   endclass
 
