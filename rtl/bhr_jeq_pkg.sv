@@ -74,7 +74,7 @@ package bhr_jeq_pkg;
   localparam int unsigned DECISION_GROUPS = 4;
 
   // Timing loop
-  localparam int unsigned PD_W = 25;
+  localparam int unsigned PD_W = 26;
   localparam int unsigned GROUP_W = 16;
   localparam int unsigned ZPS_GROUPS = 4;
   localparam int unsigned ZPS_APPLY = 24;
