@@ -8,9 +8,8 @@ module bhr_jeq_pd
     // Errors in flight are at most D - 4 tracking groups plus a few acquisition groups.
     parameter  int unsigned QueueDepth = 32,
     localparam int unsigned KeyWidth   = $clog2(QueueDepth),
-    // Each product stays below 2^22 because |d| <= 384, so the eight of a group fit 26 bits,
-    // one more than PD_W, at full-scale y and targets.
-    localparam int unsigned ErrorWidth = PD_W + 1
+    // Each product stays below 2^22 because |d| <= 384, so the eight of a group fit PD_W bits.
+    localparam int unsigned ErrorWidth = PD_W
 ) (
     input logic clk_i,
     input logic rst_ni, // verilator lint_off SYNCASYNCNET // also read by the assertions

@@ -34,7 +34,7 @@ module bhr_jeq_timing
 );
 
   localparam int unsigned KeyWidth = 5;
-  localparam int unsigned ErrorWidth = PD_W + 1;
+  localparam int unsigned ErrorWidth = PD_W;
   localparam int unsigned OffsetWidth = POS_INT_W + 4;
   localparam int unsigned SumWidth = POS_W + 2;
   localparam int unsigned IndexWidth = SumWidth - POS_FRAC;

@@ -90,7 +90,7 @@ The interpolators take 2 cycles and the FIR 3, so the y stream arrives 5 cycles 
 Phase errors
 ------------
 
-The detectors share eight 14 x 10-bit multipliers, because an open sector's FIR records of acquisition groups always run at least four groups ahead of its Viterbi records of tracking groups. Records of other slots are ignored. The group error is kept with 26 bits, one more than ``PD_W``, because four symbol errors at full-scale y and targets reach 2^24.6.
+The detectors share eight 14 x 10-bit multipliers, because an open sector's FIR records of acquisition groups always run at least four groups ahead of its Viterbi records of tracking groups. Records of other slots are ignored. The group error has ``PD_W`` (26) bits, because four symbol errors at full-scale y and targets reach 2^24.6.
 
 The queue entry of group g is at g mod 32. It is marked full when written and empty when read, and every entry is emptied when a sector starts. ``ErrorReady_A`` checks that each error is there when it is applied, and ``NoOverwrite_A`` that no entry is written twice.
 
