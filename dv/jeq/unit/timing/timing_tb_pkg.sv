@@ -76,6 +76,7 @@ package timing_tb_pkg;
     int gap_percent;
     real symbol_period;
     real phase;
+    real gain;
     int noise;
     bit bits[];
     int raw1[];
@@ -127,6 +128,9 @@ package timing_tb_pkg;
       return result;
     endfunction
   endclass
+
+  // Largest group phase error seen by any model
+  longint largest_error = 0;
 
   // Loop model of one sector, written from the interface specification
   class timing_model;
@@ -331,6 +335,7 @@ package timing_tb_pkg;
               reduce(y[k]) * preamble_ideal(y[k-2], y[k-1]);
         end
         error[group] = sum;
+        if (sum > largest_error || -sum > largest_error) largest_error = sum < 0 ? -sum : sum;
       end
     endfunction
 
@@ -344,6 +349,7 @@ package timing_tb_pkg;
           sum += reduce(y[k-1]) * d[k] - reduce(y[k]) * d[k-1];
         end
         error[group] = sum;
+        if (sum > largest_error || -sum > largest_error) largest_error = sum < 0 ? -sum : sum;
       end
     endfunction
 
@@ -558,6 +564,7 @@ package timing_tb_pkg;
       plan.gap_percent = rng.range(0, 10);
       offset = (rng.unit() - 0.5) * 0.004;
       plan.phase = rng.unit();
+      plan.gain = 1.0;
       plan.noise = rng.range(0, 8);
       plan.mark_group = -1;
       plan.lost = 1'b0;
@@ -583,6 +590,16 @@ package timing_tb_pkg;
           plan.cfg.ki_trk = SHIFT_W'(rng.range(0, 3));
           plan.noise = rng.range(0, 400);
           plan.beats = rng.range(60, 250);
+          // Saturate y in some sectors, for the largest phase errors
+          if (rng.chance(40)) plan.gain = 2.0 + 8.0 * rng.unit();
+          // or make it full-scale noise, with the targets at their rails
+          if (rng.chance(20)) begin
+            plan.gain   = 0.0;
+            plan.noise  = 40000;
+            plan.cfg.g0 = rng.chance(50) ? 8'sd127 : -8'sd128;
+            plan.cfg.g1 = rng.chance(50) ? 8'sd127 : -8'sd128;
+            plan.cfg.g2 = rng.chance(50) ? 8'sd127 : -8'sd128;
+          end
         end
         "short": begin
           plan.beats = rng.chance(60) ? rng.range(1, 4) : rng.range(5, 40);
@@ -1260,6 +1277,8 @@ package timing_tb_pkg;
                carries_taken, carries_refused, max_queue, max_held);
       $display("lost sectors %0d, resets %0d, interpolated groups checked %0d", lost_sectors,
                resets, u_checked);
+      $display("largest group phase error %0d (2^%0.2f)", largest_error, largest_error > 0 ? $ln
+               (real'(largest_error)) / $ln(2.0) : 0.0);
       if (lock_count > 0) begin
         $display("RMS timing error over the last 16 acquisition groups: %0.2f%% of a symbol",
                  100.0 * $sqrt(lock_square / real'(lock_count)));
