@@ -6,12 +6,12 @@ JEQ_UNIT_TESTS += \
   jeq_vit_long:tb_jeq_vit:+test=long,+seed=604,+sectors=8 \
   jeq_vit_reset:tb_jeq_vit:+test=reset,+seed=605,+sectors=400
 JEQ_UNIT_TESTS += \
-  jeq_timing_lock:tb_jeq_timing:+profile=lock,+seed=701,+sectors=60 \
-  jeq_timing_clamp:tb_jeq_timing:+profile=clamp,+seed=702,+sectors=80 \
-  jeq_timing_short:tb_jeq_timing:+profile=short,+seed=703,+sectors=400 \
-  jeq_timing_skew:tb_jeq_timing:+profile=skew,+seed=704,+sectors=80 \
-  jeq_timing_carry:tb_jeq_timing:+profile=carry,+seed=705,+sectors=150 \
-  jeq_timing_switch:tb_jeq_timing:+profile=switch,+seed=706,+sectors=80 \
-  jeq_timing_random:tb_jeq_timing:+profile=random,+seed=707,+sectors=200 \
-  jeq_timing_fast:tb_jeq_timing:+profile=random,+seed=708,+sectors=100,+fir_delay=5,+vit_delay=9 \
-  jeq_timing_reset:tb_jeq_timing:+profile=reset,+seed=709,+sectors=150
+  jeq_timing_lock:tb_jeq_timing:+profile=lock,+seed=701,+sectors=150 \
+  jeq_timing_clamp:tb_jeq_timing:+profile=clamp,+seed=702,+sectors=300 \
+  jeq_timing_short:tb_jeq_timing:+profile=short,+seed=703,+sectors=1500 \
+  jeq_timing_skew:tb_jeq_timing:+profile=skew,+seed=704,+sectors=300 \
+  jeq_timing_carry:tb_jeq_timing:+profile=carry,+seed=705,+sectors=400 \
+  jeq_timing_switch:tb_jeq_timing:+profile=switch,+seed=706,+sectors=300 \
+  jeq_timing_random:tb_jeq_timing:+profile=random,+seed=707,+sectors=1000 \
+  jeq_timing_fast:tb_jeq_timing:+profile=random,+seed=708,+sectors=400,+fir_delay=5,+vit_delay=9 \
+  jeq_timing_reset:tb_jeq_timing:+profile=reset,+seed=709,+sectors=500

@@ -592,6 +592,11 @@ package timing_tb_pkg;
           plan.beats = rng.range(60, 250);
           // Saturate y in some sectors, for the largest phase errors
           if (rng.chance(40)) plan.gain = 2.0 + 8.0 * rng.unit();
+          // or silent, which leaves the zero-phase start a zero vector
+          if (rng.chance(10)) begin
+            plan.gain  = 0.0;
+            plan.noise = 0;
+          end
           // or make it full-scale noise, with the targets at their rails
           if (rng.chance(20)) begin
             plan.gain   = 0.0;
