@@ -120,3 +120,33 @@ Assertions
      - A mark arrives before it could be too late for the carry, and a mark of the sector just closed could not have counted
    * - ``ActiveHasHead_A``, ``GroupRoom_A``
      - The open sector is the head of the intake's queue, and the group index never wraps
+
+Unit testbench
+--------------
+
+The testbench in ``dv/jeq/unit/timing`` runs the intake, the timing unit and both interpolators, and takes the place of the FIR, the Viterbi and the frame. Each sector is drawn with its own configuration, a true symbol period off the programmed one, a random phase, and a preamble followed by random data behind the sector's target. The y of every placed group is the target's ideal signal, interpolated linearly between symbol centres at the group's instants, plus noise. It reaches the unit through a FIR delay. The decisions are the bits nearest each instant with their ideal values, released after group g + 4 through a Viterbi delay, and a sync mark is sent for a chosen group.
+
+A loop model written from the interface specification places the same groups. The testbench checks every placement record against it (header, ``base_q``, the address, zero taps and phase of all eight instants), the end record's state, every error read from the queue (its group and that it is read once), the placement cycle (a group is placed only once its last tap has arrived, and never waits when it could be placed), the intake's queue, slot requests and lost sectors, and every interpolated value against the table applied to the raw samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Profile
+     - Sectors
+   * - ``lock``
+     - Register reset gains and offsets up to 0.2%. The RMS timing error of the last 16 acquisition groups is printed, not checked
+   * - ``clamp``
+     - Programmed frequency at 0, 2^22 or above, a true period 30% off, the largest steps (shifts 0 to 3), saturated y, targets at their rails and silent sectors
+   * - ``short``
+     - One to four beats back to back, some lost
+   * - ``skew``
+     - Reader delays up to 63 samples
+   * - ``carry``
+     - Marks near the last group whose tracking error is applied, and ``RATIO`` writes
+   * - ``switch``
+     - ``ACQ_GROUPS`` from 0 to 90
+   * - ``random``, ``reset``
+     - A mix of all, the second with resets in the middle of sectors
+
+``+fir_delay`` and ``+vit_delay`` set the two delays in cycles after the placement record (9 and 13 by default, the limits of the table above and the Viterbi's budget).
