@@ -76,9 +76,10 @@ package bhr_jeq_pkg;
   // Timing loop
   localparam int unsigned PD_W = 26;
   localparam int unsigned GROUP_W = 16;
+  localparam int unsigned ZPS_FIRST = 4;
   localparam int unsigned ZPS_GROUPS = 4;
-  localparam int unsigned ZPS_APPLY = 24;
-  localparam int unsigned ACQ_MIN = 24;
+  localparam int unsigned ZPS_APPLY = 28;
+  localparam int unsigned ACQ_MIN = 28;
   localparam int unsigned CORDIC_STEPS = 10;
   localparam int unsigned CORDIC_W = 32;
   localparam int unsigned ANGLE_W = 14;

@@ -132,9 +132,9 @@ The data symbols are the 8-bit output o of `Joint FIR`_ at the data symbols' pos
 Sector format and modes
 -----------------------
 
-A read gate holds a preamble (NRZ 1100 repeated), the sync mark and the data, usually followed by a few bits of postamble. The block numbers the symbol instants it places in a sector from 0 and handles them in groups of four: group g holds symbols 4g to 4g + 3, with lane j the symbol 4g + j. Every group is handled in one of two modes, with A = max(``LOOP_LEN.ACQ_GROUPS``, 24):
+A read gate holds a preamble (NRZ 1100 repeated), the sync mark and the data, usually followed by a few bits of postamble. The block numbers the symbol instants it places in a sector from 0 and handles them in groups of four: group g holds symbols 4g to 4g + 3, with lane j the symbol 4g + j. Every group is handled in one of two modes, with A = max(``LOOP_LEN.ACQ_GROUPS``, 28):
 
-* Acquisition, groups 0 to A - 1: the zero-phase start from groups 0 to 3 sets the phase before group 24, the phase detector of groups 24 to A - 1 takes its decisions from the preamble table, and the loop runs with the acquisition gains. The LMS is held.
+* Acquisition, groups 0 to A - 1: the zero-phase start from groups 4 to 7 sets the phase before group 28, the phase detector of groups 28 to A - 1 takes its decisions from the preamble table, and the loop runs with the acquisition gains. The LMS is held.
 * Tracking, groups A onward: the phase detector takes the Viterbi's decisions, the loop runs with the tracking gains, the sync mark is searched from symbol 4A on, and after the mark the data symbols leave on m_axis and the LMS adapts.
 
 Program ``ACQ_GROUPS`` as the preamble length in groups. Tracking starts in the preamble's last groups, or on the sync mark, depending on where the block's symbol count lands against the written bits, and the search window must cover that offset (see `Sync mark and data`_).
@@ -164,18 +164,18 @@ Constants
      - Delay of an LMS update, in groups
    * - Z
      - 4
-     - Groups of the zero-phase start estimate
+     - Groups of the zero-phase start estimate, groups 4 to 7
    * - G_zps
-     - 24
+     - 28
      - First group placed with the zero-phase start
    * - A_min
-     - 24
+     - 28
      - Shortest acquisition, in groups
 
 Delayed streams
 ~~~~~~~~~~~~~~~
 
-Reader r's integer delay S_r is ``SKEW.R1_DELAY`` or ``SKEW.R2_DELAY``. Its delayed stream is s_r[m] = raw_r[m - S_r] for 0 <= m - S_r, and s_r[m] = 0 for m < S_r (also for m < 0). Nothing of an earlier sector is ever used.
+Reader r's integer delay S_r is ``SKEW.R1_DELAY`` or ``SKEW.R2_DELAY``. Its delayed stream has count_r samples, s_r[m] = raw_r[m - S_r] for S_r <= m < count_r and s_r[m] = 0 for m < S_r (also for m < 0). The delayed reader's last S_r raw samples are not used, so program the delay on the reader that leads, and the other reader's delay as 0. Nothing of an earlier sector is ever used.
 
 NCO and placement
 ~~~~~~~~~~~~~~~~~
@@ -193,7 +193,7 @@ Group m is placed as follows, in order:
 
 For lane k, reader 1 interpolates at x1 = x[k] and reader 2 at x2 = x[k] + ``SKEW.R2_FRAC`` * 2^10. For reader r at x_r, the integer position is n_r = x_r >>> 16 and the phase mu_r = (x_r >> 10) mod 64.
 
-Group m is placed only when both readers hold its last tap: n_r of lane 3, plus 4, minus S_r, is below count_r for r = 1 and 2. It is placed in the first cycle in which this holds and the block is not busy with an earlier group, and at most one group is placed per cycle. When the read gate has ended and group m cannot be placed, the sector has m groups and no more.
+Group m is placed only when both delayed streams hold its last tap: n_r of lane 3, plus 4, is below count_r for r = 1 and 2. It is placed in the first cycle in which this holds and the block is not busy with an earlier group, and at most one group is placed per cycle. When the read gate has ended and group m cannot be placed, the sector has m groups and no more.
 
 Interpolator
 ~~~~~~~~~~~~
@@ -238,19 +238,19 @@ Phase detectors
 
 With y'[k] = y[k] >>> 2 (14 bits) and decisions d, the phase error of symbol k is eps[k] = y'[k-1] d[k] - y'[k] d[k-1], and E[g] is the sum of eps over the group's four symbols (the previous group's lane 3 serves as k - 1 for lane 0). E is positive when the instants are late.
 
-* Acquisition, groups 24 to A - 1: d[k] is the preamble table entry for (y[k-1] >= 0, y[k] >= 0): (1, 1) gives -g0 + g1 + g2, (1, 0) gives -g0 - g1 + g2, (0, 0) gives g0 - g1 - g2 and (0, 1) gives g0 + g1 - g2.
+* Acquisition, groups 28 to A - 1: d[k] is the preamble table entry for (y[k-1] >= 0, y[k] >= 0): (1, 1) gives -g0 + g1 + g2, (1, 0) gives -g0 - g1 + g2, (0, 0) gives g0 - g1 - g2 and (0, 1) gives g0 + g1 - g2.
 * Tracking, groups A onward: d[k] are the Viterbi's ideal values. E[g] exists only for groups with decisions.
 
 Zero-phase start
 ~~~~~~~~~~~~~~~~
 
-From groups 0 to 3: X = sum of (y'[4g] - y'[4g+2]) and Y = sum of (y'[4g+1] - y'[4g+3]). The target's preamble vector is Xt = g0 + g1 - g2, Yt = -g0 + g1 + g2. Each of the two vectors (X, Y) and (Xt, Yt) gives an angle z, and the two angles give the jump:
+From groups 4 to 7: X = sum of (y'[4g] - y'[4g+2]) and Y = sum of (y'[4g+1] - y'[4g+3]). The first four groups are left out because the FIR and the interpolator still hold the zeros before the sector there, which bias the estimate. The target's preamble vector is Xt = g0 + g1 - g2, Yt = -g0 + g1 + g2. Each of the two vectors (X, Y) and (Xt, Yt) gives an angle z, and the two angles give the jump:
 
 #. Fold the vector (vx, vy) into the first quadrant: (x, y) = (vx, vy) when vx > 0 and vy >= 0; (vy, -vx) when vx <= 0 and vy > 0; (-vx, -vy) when vx < 0 and vy <= 0; (-vy, vx) when vx >= 0 and vy < 0; (0, 0) when both are 0.
 #. z = 0, then for i = 0 to 9: when y > 0, (x, y, z) become (x + (y >>> i), y - (x >>> i), z + a[i]); otherwise (x - (y >>> i), y + (x >>> i), z - a[i]), with a = 2048, 1209, 639, 324, 163, 81, 41, 20, 10, 5 (``CORDIC_ANGLE`` of the package, a quarter turn being 4096). x and y are 32-bit signed and never overflow.
 #. With z_m from (X, Y) and z_t from (Xt, Yt): phi = ((z_m - z_t + 32) >>> 6) mod 64, and J = (phi P) >> 6, with P the period of group G_zps - 1.
 
-J moves the instants forward by the fraction of a symbol that brings them onto the target's preamble phase. A sector with fewer than four groups has no zero-phase start.
+J moves the instants forward by the fraction of a symbol that brings them onto the target's preamble phase. A sector with fewer than 28 groups never reaches the jump.
 
 Frequency carry
 ~~~~~~~~~~~~~~~
@@ -331,13 +331,13 @@ Register map
    * - 0x014
      - ``LOOP_GAIN``
      - RW
-     - 0x0606_0304
+     - 0x0605_0404
      - [4:0] ``KP_ACQ``, [12:8] ``KI_ACQ``, [20:16] ``KP_TRK``, [28:24] ``KI_TRK``, right shifts (captured)
    * - 0x018
      - ``LOOP_LEN``
      - RW
      - 0x40
-     - [7:0] ``ACQ_GROUPS``, acquisition length in groups, at least 24 in effect (captured)
+     - [7:0] ``ACQ_GROUPS``, acquisition length in groups, at least 28 in effect (captured)
    * - 0x01C
      - ``LMS``
      - RW
@@ -464,4 +464,4 @@ There is one reset. While ``rst_ni`` is low and for two cycles after it rises, t
 Throughput and latency
 ----------------------
 
-With ``m_axis_tready_i`` held high, a beat is taken in every cycle, for a whole sector and back to back. Every data symbol leaves within 64 cycles of the beat that carried the last raw sample of its group's interpolation taps.
+With ``m_axis_tready_i`` held high, a beat is taken in every cycle, for a whole sector and back to back. Every data symbol leaves within 64 cycles of the beat that lets its group be placed, the beat that brings count_r past n_r + 4 of lane 3 for the later of the two readers.

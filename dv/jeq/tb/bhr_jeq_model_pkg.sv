@@ -6,9 +6,10 @@ package bhr_jeq_model_pkg;
   localparam int DELAY_TRK = 24;
   localparam int DELAY_ACQ = 14;
   localparam int DELAY_LMS = 20;
+  localparam int ZPS_FIRST = 4;
   localparam int ZPS_GROUPS = 4;
-  localparam int ZPS_APPLY = 24;
-  localparam int ACQ_MIN = 24;
+  localparam int ZPS_APPLY = 28;
+  localparam int ACQ_MIN = 28;
   localparam int FIR_TAPS = 10;
   localparam int NUM_TAPS = 20;
   localparam int MAIN_TAP_RESET = 4;
@@ -254,7 +255,7 @@ package bhr_jeq_model_pkg;
           // Placement needs the last tap of lane 3 on both readers
           for (int r = 0; r < 2; r++) begin
             longint xr = x[3] + (r == 1 ? longint'(cfg.r2_frac) * 1024 : 0);
-            longint need = (xr >>> 16) + 4 - (r == 1 ? cfg.r2_delay : cfg.r1_delay);
+            longint need = (xr >>> 16) + 4;
             if (need >= count) placeable = 0;
             if (need > last_raw) last_raw = int'(need);
           end
@@ -314,7 +315,7 @@ package bhr_jeq_model_pkg;
         if (adv_raw != adv) clamp_hit = 1;
         if (m == ZPS_APPLY - 1) begin
           longint vx = 0, vy = 0, zm, zt, phi;
-          for (int g = 0; g < ZPS_GROUPS; g++) begin
+          for (int g = ZPS_FIRST; g < ZPS_FIRST + ZPS_GROUPS; g++) begin
             vx += (y[4*g] >>> 2) - (y[4*g+2] >>> 2);
             vy += (y[4*g+1] >>> 2) - (y[4*g+3] >>> 2);
           end
