@@ -20,6 +20,7 @@ JEQ_TESTS += \
   jeq_registers:tb_jeq:+TEST=registers,+SEED=715 \
   jeq_reset_mid:tb_jeq:+TEST=reset_mid,+SEED=716 \
   jeq_random:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60 \
+  jeq_lms_steps:tb_jeq:+TEST=lms_steps,+SEED=718 \
   jeq_smoke_frozen:tb_jeq:+TEST=smoke,+SEED=701,+FREEZE \
   jeq_sector_lengths_frozen:tb_jeq:+TEST=sector_lengths,+SEED=702,+FREEZE \
   jeq_full_length_frozen:tb_jeq:+TEST=full_length,+SEED=703,+FREEZE \

@@ -2134,6 +2134,29 @@ package bhr_jeq_tb_pkg;
     endtask
   endclass
 
+  // Single LMS updates: a few data symbols in a long sector, from reset, with the taps read back
+  class jeq_test_lms_steps extends jeq_test;
+    virtual task body();
+      int lengths[] = '{1, 2, 4, 5, 9};
+      logic [31:0] lms[] = '{32'h0000_0400, 32'h0000_0004, 32'h0000_0900, 32'h0000_0C02};
+      logic [31:0] data;
+      min_sectors = 20;
+      foreach (lms[m]) begin
+        foreach (lengths[i]) begin
+          jeq_plan p;
+          env.apply_reset(3);
+          env.program_common(lengths[i]);
+          env.write(RegLms, lms[m]);
+          p = env.plan();
+          p.data_bits = 300;
+          env.send_plan(p);
+          env.drain();
+          for (int t = 0; t < NUM_TAPS; t++) env.read(RegTap + 4 * t, data);
+        end
+      end
+    endtask
+  endclass
+
   // Register map, reset values, errors, strobes, sticky flags, counters and their clear
   class jeq_test_registers extends jeq_test;
     // Post a write so that it completes in the cycle of the next stimulus's first beat
@@ -2330,6 +2353,7 @@ package bhr_jeq_tb_pkg;
       jeq_test_mode_switch mode_switch;
       jeq_test_asym_targets asym_targets;
       jeq_test_registers registers;
+      jeq_test_lms_steps lms_steps;
       jeq_test_reset_mid reset_mid;
       jeq_test_random random;
       case (name)
@@ -2388,6 +2412,10 @@ package bhr_jeq_tb_pkg;
         "asym_targets": begin
           asym_targets = new();
           return asym_targets;
+        end
+        "lms_steps": begin
+          lms_steps = new();
+          return lms_steps;
         end
         "registers": begin
           registers = new();
