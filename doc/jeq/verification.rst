@@ -88,6 +88,8 @@ Tests
      - Reset values, the map, ``pslverr`` on unmapped addresses and read-only writes, byte strobes, ``STATUS`` clearing, the counters, and a write, a tap write and a counter clear in the cycle of a first beat.
    * - ``jeq_reset_mid``
      - Reset in the middle of a sector with an APB read and write waiting through it and a beat in the first cycle after it, three times.
+   * - ``jeq_lms_steps``
+     - One to nine data symbols in a long sector, from reset, with ``MU`` 0, 2 and 4 and the held tap at 4, 0, 9 and none, and every tap read back after the sector. It has no ``_frozen`` twin.
    * - ``jeq_random``
      - Sixty sectors of random length, gaps, settings, tap writes, output stalls and register reads.
 
