@@ -1462,6 +1462,7 @@ package bhr_jeq_tb_pkg;
     bit tap_write_waiting;
     longint ready_cycles;
     longint taken_beats;
+    longint release_cycle;
 
     function new(virtual bhr_jeq_tb_if vif, jeq_env env, jeq_scoreboard scoreboard);
       this.vif = vif;
@@ -1483,10 +1484,14 @@ package bhr_jeq_tb_pkg;
       bit in_reset;
       env.s_taken = 0;
       if (vif.rst_ni !== 1'b1) begin
-        if (high_run != 0 || cycle == 1) scoreboard.reset_state(cycle);
+        if (high_run != 0 || cycle == 1) begin
+          scoreboard.info("reset");
+          scoreboard.reset_state(cycle);
+        end
         high_run = 0;
       end
       in_reset = vif.rst_ni !== 1'b1 || high_run < RESET_GUARD_CYCLES;
+      if (vif.rst_ni === 1'b1 && high_run == RESET_GUARD_CYCLES) release_cycle = cycle;
       if (vif.rst_ni === 1'b1) high_run++;
       env.in_reset = in_reset;
 
@@ -2243,6 +2248,9 @@ package bhr_jeq_tb_pkg;
   // Reset in the middle of a sector, with an access and a beat in the first cycle after it
   class jeq_test_reset_mid extends jeq_test;
     virtual task body();
+      jeq_apb_item read_item;
+      bit held;
+      int held_count;
       min_sectors = 4;
       env.program_common(600);
       for (int i = 0; i < 3; i++) begin
@@ -2254,16 +2262,31 @@ package bhr_jeq_tb_pkg;
         env.vif.rst_ni <= 0;
         env.coverage.sample_meeting(6);
         @(negedge env.vif.clk_i);
-        void'(env.apb.post(0, RegSectorCount, 0));
+        read_item = env.apb.post(0, RegSectorCount, 0);
         void'(env.apb.post(1, RegSyncPattern, 32'h0000_B38F));
         env.wait_cycles(env.prng.range(1, 4));
+        held = env.source.presenting;
         env.vif.rst_ni <= 1;
         env.wait_cycles(RESET_GUARD_CYCLES + 1);
         env.coverage.sample_meeting(7);
         env.program_common(600);
         env.wait_sent();
         env.drain();
+
+        // The waiting access and the held beat both complete in the first cycle after reset
+        if (read_item.complete_cycle != env.monitor.release_cycle)
+          env.scoreboard.error($sformatf(
+                               "the access waiting through reset completed in cycle %0d, not %0d",
+                               read_item.complete_cycle,
+                               env.monitor.release_cycle
+                               ));
+        if (held && (env.scoreboard.sectors.size() == 0 ||
+                     env.scoreboard.sectors[0].first_cycle != env.monitor.release_cycle))
+          env.scoreboard.error(
+              "the beat held through reset was not taken in the first cycle after it");
+        held_count += held;
       end
+      if (held_count == 0) env.scoreboard.error("no beat was held through a reset");
       env.send_plan(env.plan());
       env.send_plan(env.plan());
     endtask
