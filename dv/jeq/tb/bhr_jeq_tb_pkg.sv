@@ -19,8 +19,9 @@ package bhr_jeq_tb_pkg;
   localparam int FIFO_BEATS = 64;
   localparam int TAP_WAIT_LIMIT = 200;
 
-  // Slack of the testbench: a sector is reported and its slot freed this many cycles after its
-  // last beat has left at the latest
+  // Slack of the testbench: a sector's slot is freed, and the sector reported, this many cycles
+  // after its last beat has left at the latest
+  localparam int SLOT_LAG = 64;
   localparam int REPORT_LAG = 400;
   localparam int DRAIN_LIMIT = 200000;
 
@@ -753,7 +754,7 @@ package bhr_jeq_tb_pkg;
       foreach (sectors[i]) begin
         jeq_sector o = sectors[i];
         if (o.lost == 2 && !(o.closed && o.close_cycle <= cycle)) certain++;
-        if (o.lost != 1 && !(o.closed && o.close_cycle < cycle - REPORT_LAG)) possible++;
+        if (o.lost != 1 && !(o.closed && o.close_cycle < cycle - SLOT_LAG)) possible++;
         if (o.lost != 1 && !o.closed && o.low_at_first < oldest_low) oldest_low = o.low_at_first;
       end
       s.low_ref = oldest_low;
