@@ -508,6 +508,7 @@ package bhr_jeq_tb_pkg;
         bins write_at_first_beat = {0};
         bins tap_write_at_first_beat = {1};
         bins clear_at_first_beat = {2};
+        bins status_clear_at_lost = {3};
         bins tap_wait = {4};
         bins ratio_between = {5};
         bins reset_mid_sector = {6};
@@ -2242,6 +2243,23 @@ package bhr_jeq_tb_pkg;
       env.drain();
       env.read(RegSectorCount, data);
       if (data != 0) env.scoreboard.error("a clear in the cycle of a first beat left a count");
+      env.read_all();
+
+      // Hold 16 slots behind a stall, then lose sectors in the cycle of a STATUS clear and of a
+      // counter clear
+      env.sink.hold(3000);
+      for (int i = 0; i < SLOTS; i++) env.send_noise(1);
+      env.wait_sent();
+      write_at_first_beat(RegStatus, 32'h0000_0002, jeq_channel::noise_gate(
+                          env.take_tag(), 1, env.prng), 3);
+      env.read(RegStatus, data);
+      if (!data[StatusLost]) env.scoreboard.error("a clear in the cycle of a loss cleared LOST");
+      write_at_first_beat(RegCmd, 32'h1, jeq_channel::noise_gate(env.take_tag(), 1, env.prng), 2);
+      env.read(RegLostCount, data);
+      env.read(RegSectorCount, data);
+      if (env.scoreboard.lost_seen < 2)
+        env.scoreboard.error("the sectors behind the stall were kept");
+      env.drain();
       env.read_all();
     endtask
   endclass
