@@ -85,7 +85,7 @@ Tests
    * - ``jeq_asym_targets``
      - Targets [16, 19, 6] and [16, 14, 5] against [16, 32, 16], each with both signs of a 0.1% offset. One of the two sectors of each target must find its mark.
    * - ``jeq_registers``
-     - Reset values, the map, ``pslverr`` on unmapped addresses and read-only writes, byte strobes, ``STATUS`` clearing, the counters, and a write, a tap write and a counter clear in the cycle of a first beat.
+     - Reset values, the map, ``pslverr`` on unmapped addresses and read-only writes, byte strobes, ``STATUS`` clearing, the counters, a write, a tap write and a counter clear in the cycle of a first beat, and sectors lost behind a stall in the cycle of a ``LOST`` clear and of a counter clear.
    * - ``jeq_reset_mid``
      - Reset in the middle of a sector with an APB read and write waiting through it and a beat in the first cycle after it, three times.
    * - ``jeq_lms_steps``
@@ -109,4 +109,4 @@ Cover points
    * - ``apb_cg``
      - Register class (identifier, settings, ``STATUS``, ``CMD``, counters, readouts, taps, unmapped) crossed with read and write, and the error response.
    * - ``meeting_cg``
-     - A write, a tap write and a counter clear in the cycle of a first beat, a tap write that waits, a ``RATIO`` write between sectors, a reset in a sector and an access in the first cycle after it.
+     - A write, a tap write and a counter clear in the cycle of a first beat, a ``STATUS`` clear in the cycle of a loss, a tap write that waits, a ``RATIO`` write between sectors, a reset in a sector and an access in the first cycle after it.
