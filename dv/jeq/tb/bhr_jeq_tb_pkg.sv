@@ -939,7 +939,7 @@ package bhr_jeq_tb_pkg;
           error($sformatf("%s: overflow in a sector without data symbols", where));
         if (b > total)
           error($sformatf("%s: overflow closing beat after %0d data beats", where, total));
-        if (low_total - s.low_ref < FIFO_BEATS)
+        if (low_total - s.low_ref <= FIFO_BEATS)
           error($sformatf("%s: overflow after only %0d stalled cycles", where, low_total - s.low_ref
                 ));
         return;
