@@ -34,7 +34,7 @@ The scoreboard builds each sector from the beats the block took, and captures th
 Outcomes that depend on cycles are checked by rules:
 
 * Lost sectors. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat has not left) and those that may hold one (their last beat left less than 64 cycles ago). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. The output sequence must be the input sequence without the lost sectors.
-* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The output must have been stalled for at least 64 cycles since the first beat of the oldest sector in flight.
+* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The output must have been stalled for more than 64 cycles since the first beat of the oldest sector in flight.
 * Reports. A report's cycle is not visible at the ports, so a read of a counter, ``STATUS`` or a readout must match the register state after some number of the reports that can have happened, in order. A report must have happened 400 cycles after its sector's last beat left. ``SECTOR_COUNT``, ``LOST_COUNT`` and ``STATUS.LOST`` change at first beats and are checked to the cycle, including a clear in the same cycle.
 * Taps. A ``TAP`` read is compared when no sector is in flight, with the taps the model holds for the next sector.
 * Latency. With the output ready since the sector's first beat and the gate arriving beat after beat, every data symbol must leave within 64 cycles of the beat that carried its group's last tap sample. The closing beat of a cut gate is measured from the gate's last beat when that is later.
