@@ -33,8 +33,8 @@ The scoreboard builds each sector from the beats the block took, and captures th
 
 Outcomes that depend on cycles are checked by rules:
 
-* Lost sectors. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat has not left) and those that may hold one (their last beat left less than 400 cycles ago). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. The output sequence must be the input sequence without the lost sectors.
-* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The output must have been stalled for at least 64 cycles since the first beat of the oldest sector in flight.
+* Lost sectors. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat has not left) and those that may hold one (their last beat left less than 64 cycles ago). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. The output sequence must be the input sequence without the lost sectors.
+* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The output must have been stalled for more than 64 cycles since the first beat of the oldest sector in flight.
 * Reports. A report's cycle is not visible at the ports, so a read of a counter, ``STATUS`` or a readout must match the register state after some number of the reports that can have happened, in order. A report must have happened 400 cycles after its sector's last beat left. ``SECTOR_COUNT``, ``LOST_COUNT`` and ``STATUS.LOST`` change at first beats and are checked to the cycle, including a clear in the same cycle.
 * Taps. A ``TAP`` read is compared when no sector is in flight, with the taps the model holds for the next sector.
 * Latency. With the output ready since the sector's first beat and the gate arriving beat after beat, every data symbol must leave within 64 cycles of the beat that carried its group's last tap sample. The closing beat of a cut gate is measured from the gate's last beat when that is later.
@@ -85,9 +85,11 @@ Tests
    * - ``jeq_asym_targets``
      - Targets [16, 19, 6] and [16, 14, 5] against [16, 32, 16], each with both signs of a 0.1% offset. One of the two sectors of each target must find its mark.
    * - ``jeq_registers``
-     - Reset values, the map, ``pslverr`` on unmapped addresses and read-only writes, byte strobes, ``STATUS`` clearing, the counters, and a write, a tap write and a counter clear in the cycle of a first beat.
+     - Reset values, the map, ``pslverr`` on unmapped addresses and read-only writes, byte strobes, ``STATUS`` clearing, the counters, a write, a tap write and a counter clear in the cycle of a first beat, and sectors lost behind a stall in the cycle of a ``LOST`` clear and of a counter clear.
    * - ``jeq_reset_mid``
      - Reset in the middle of a sector with an APB read and write waiting through it and a beat in the first cycle after it, three times.
+   * - ``jeq_lms_steps``
+     - One to nine data symbols in a long sector, from reset, with ``MU`` 0, 2 and 4 and the held tap at 4, 0, 9 and none, and every tap read back after the sector. It has no ``_frozen`` twin.
    * - ``jeq_random``
      - Sixty sectors of random length, gaps, settings, tap writes, output stalls and register reads.
 
@@ -107,4 +109,4 @@ Cover points
    * - ``apb_cg``
      - Register class (identifier, settings, ``STATUS``, ``CMD``, counters, readouts, taps, unmapped) crossed with read and write, and the error response.
    * - ``meeting_cg``
-     - A write, a tap write and a counter clear in the cycle of a first beat, a tap write that waits, a ``RATIO`` write between sectors, a reset in a sector and an access in the first cycle after it.
+     - A write, a tap write and a counter clear in the cycle of a first beat, a ``STATUS`` clear in the cycle of a loss, a tap write that waits, a ``RATIO`` write between sectors, a reset in a sector and an access in the first cycle after it.
