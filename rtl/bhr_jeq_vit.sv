@@ -168,7 +168,11 @@ module bhr_jeq_vit
 
   assign decide = control_q[DecideStage];
   assign decide_now = control_valid_q[DecideStage] && decide.group && decide.decides;
-  assign end_passed = control_valid_q[DecideStage] && decide.ends;
+  // Count an end record as passed when it reaches the loop, one stage ahead of the decisions
+  // Every group of its sector has stepped by then, and the last decision is written in that
+  // cycle at the latest, so the flush can start in the next. Starting a cycle later would make the next
+  // sector's first decision wait behind the end record.
+  assign end_passed = control_valid_q[LoopStage] && loop.ends;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin

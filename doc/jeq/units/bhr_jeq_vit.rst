@@ -45,7 +45,7 @@ Pipeline
    * - 3
      - The survivor of state 0 gives the decisions of the group four back and their ideal values, and the oldest waiting record is released to the output register
 
-A group's record leaves its queue entry at the earliest in stage 3 of the group four later, so the decisions of group g are on ``decision_o`` four cycles after group g + 4 was on ``hdr_i``.
+A group's record leaves its queue entry in stage 3 of the group four later, so the decisions of group g are on ``decision_o`` four cycles after group g + 4 was on ``hdr_i``.
 
 .. list-table:: Latency
    :header-rows: 1
@@ -55,10 +55,10 @@ A group's record leaves its queue entry at the earliest in stage 3 of the group 
      - Cycles
    * - group g + 4 on ``hdr_i``
      - decisions of group g on ``decision_o``
-     - 4, when nothing older waits
+     - 4
    * - end record on ``hdr_i``
      - first flushed group of the sector on ``decision_o``
-     - 5
+     - 4, when nothing older waits
 
 Metric loop
 -----------
@@ -73,7 +73,7 @@ Each state keeps 22 bits, bit 0 the newest symbol. A step shifts in b[4g], b[4g+
 Decision queue
 --------------
 
-Every record enters a queue of 16 entries at the input, so y, o and the end state wait there rather than in the pipeline. A group of index 4 or more decides the group four entries before it, because a sector's groups are contiguous in the queue. The head leaves when it is decided, when it is decided in this cycle, or when an end record has passed stage 3. End records pass in order, so a passed end record is always the head's own, and any group still undecided then is one of the sector's last four. ``QueueRoom_A`` checks that a record always finds room. In the testbench the queue held at most seven records.
+Every record enters a queue of 16 entries at the input, so y, o and the end state wait there rather than in the pipeline. A group of index 4 or more decides the group four entries before it, because a sector's groups are contiguous in the queue. The head leaves when it is decided, when it is decided in this cycle, or when an end record has passed stage 2. By then every group of that sector has stepped and its last decision is written, and starting the flush there keeps the next sector's first decision from waiting behind the end record, so the latency of every decision stays at four cycles. End records pass in order, so a passed end record is always the head's own, and any group still undecided then is one of the sector's last four. ``QueueRoom_A`` checks that a record always finds room. In the testbench the queue held at most seven records, and the testbench checks the latency of every decision.
 
 Assertions
 ----------

@@ -84,6 +84,7 @@ package jeq_vit_tb_pkg;
     localparam int DrainLimit = 2000;
     localparam int ResetCycles = 4;
     localparam int ProgressSectors = 50;
+    localparam int LatencyLimit = 4;
 
     virtual jeq_vit_if bus;
     string test_name;
@@ -97,7 +98,10 @@ package jeq_vit_tb_pkg;
     int ends_checked;
     int resets_done;
     int gap_since_output;
+    int latency_max;
     bit in_reset;
+    realtime period;
+    realtime driven_at[string];
     expect_t expected[$];
     sector_cg sector_coverage;
     record_cg record_coverage;
@@ -114,6 +118,7 @@ package jeq_vit_tb_pkg;
       ends_checked = 0;
       resets_done = 0;
       gap_since_output = 0;
+      latency_max = 0;
       in_reset = 1'b1;
       void'($urandom(seed));
       sector_coverage = new();
@@ -341,8 +346,31 @@ package jeq_vit_tb_pkg;
         end
         return;
       end
-      if (item.decided) decided_checked++;
-      else flushed_checked++;
+      if (item.decided) begin
+        string key;
+        int latency;
+        decided_checked++;
+        // The decisions of group g leave at most four cycles after group g + 4 came in
+        key = $sformatf("%0d/%0d", item.sector, item.hdr.index + DECISION_GROUPS);
+        if (driven_at.exists(key)) begin
+          latency = int'(($realtime - driven_at[key]) / period);
+          if (latency > latency_max) latency_max = latency;
+          if (latency > LatencyLimit) begin
+            report($sformatf(
+                   "%s: decided %0d cycles after group %0d came in, over %0d",
+                   where,
+                   latency,
+                   item.hdr.index + DECISION_GROUPS,
+                   LatencyLimit
+                   ));
+          end
+        end else begin
+          report($sformatf(
+                 "%s: decided before group %0d came in", where, item.hdr.index + DECISION_GROUPS));
+        end
+      end else begin
+        flushed_checked++;
+      end
       if (item.decided && got.bits !== item.bits) begin
         report($sformatf("%s: bits %b, expected %b", where, got.bits, item.bits));
       end
@@ -433,6 +461,7 @@ package jeq_vit_tb_pkg;
             cfg.g2 = SAMPLE_W'(sector.g[2]);
             bus.cfg_table[sector.slot] = cfg;
           end
+          driven_at[$sformatf("%0d/%0d", sector.number, record)] = $realtime;
           bus.hdr = '0;
           bus.hdr.valid = 1'b1;
           bus.hdr.last = record == sector.groups;
@@ -458,13 +487,13 @@ package jeq_vit_tb_pkg;
             abandoned = 1'b1;
           end
         end
-        @(negedge bus.clk_i);
-        drive_idle();
         if ((number + 1) % ProgressSectors == 0) begin
           $display("sector %0d of %0d driven, %0d records checked", number + 1, sector_total,
                    records_checked);
         end
       end
+      @(negedge bus.clk_i);
+      drive_idle();
     endtask
 
     task automatic run();
@@ -472,6 +501,10 @@ package jeq_vit_tb_pkg;
       drive_idle();
       for (int slot = 0; slot < SLOTS; slot++) bus.cfg_table[slot] = '0;
       cycle = 0;
+      @(negedge bus.clk_i);
+      period = $realtime;
+      @(negedge bus.clk_i);
+      period = $realtime - period;
       fork
         monitor();
       join_none
@@ -502,6 +535,7 @@ package jeq_vit_tb_pkg;
       $display(
           "checked %0d records: %0d decided groups, %0d flushed groups, %0d end records, %0d resets",
           records_checked, decided_checked, flushed_checked, ends_checked, resets_done);
+      $display("longest decision latency %0d cycles", latency_max);
     endtask
   endclass
 
