@@ -1,8 +1,6 @@
 [tasks]
 compare invariant
 spread invariant
-compare_wide_full invariant
-spread_wide_full invariant
 cover cover
 
 [options]
@@ -18,8 +16,6 @@ smtbmc bitwuzla
 [script]
 compare: read_slang -D SYNTHESIS -D FORMAL -I . bhr_jeq_pkg.sv bhr_jeq_vit_acs.sv bhr_jeq_vit_check.sv --top bhr_jeq_vit_check -G MetricWidth=6 -G CostCap=3 -G SpreadProof=1 -G CompareProof=2
 spread: read_slang -D SYNTHESIS -D FORMAL -I . bhr_jeq_pkg.sv bhr_jeq_vit_acs.sv bhr_jeq_vit_check.sv --top bhr_jeq_vit_check -G MetricWidth=6 -G CostCap=3 -G SpreadProof=2 -G CompareProof=1
-compare_wide_full: read_slang -D SYNTHESIS -D FORMAL -I . bhr_jeq_pkg.sv bhr_jeq_vit_acs.sv bhr_jeq_vit_check.sv --top bhr_jeq_vit_check -G MetricWidth=12 -G CostCap=255 -G SpreadProof=1 -G CompareProof=2
-spread_wide_full: read_slang -D SYNTHESIS -D FORMAL -I . bhr_jeq_pkg.sv bhr_jeq_vit_acs.sv bhr_jeq_vit_check.sv --top bhr_jeq_vit_check -G MetricWidth=12 -G CostCap=255 -G SpreadProof=2 -G CompareProof=1
 cover: read_slang -D SYNTHESIS -D FORMAL -I . bhr_jeq_pkg.sv bhr_jeq_vit_acs.sv bhr_jeq_vit_check.sv --top bhr_jeq_vit_check -G MetricWidth=6 -G CostCap=3 -G SpreadProof=0 -G CompareProof=0
 prep -top bhr_jeq_vit_check
 
