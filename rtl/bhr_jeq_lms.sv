@@ -154,7 +154,7 @@ module bhr_jeq_lms
   // Gradients and steps
   logic step_valid;
   logic [SLOT_W-1:0] step_slot;
-  logic [GROUP_W-1:0] step_index;
+  logic [GROUP_W-1:0] step_due;
   step_t [TAPS_TOTAL-1:0] step;
   logic due;
   logic step_match;
@@ -170,7 +170,7 @@ module bhr_jeq_lms
       .cfg_i       (cfg_i),
       .step_valid_o(step_valid),
       .step_slot_o (step_slot),
-      .step_index_o(step_index),
+      .step_due_o  (step_due),
       .step_o      (step),
       .step_take_i (take)
   );
@@ -179,8 +179,7 @@ module bhr_jeq_lms
   // Group m + 1 is the first to see the update. When m turns out to be the sector's last group,
   // its end record restores the taps that m used, which drops the update.
   assign due = hdr_i.valid && !hdr_i.last && hdr_i.index >= GROUP_W'(DueOffset);
-  assign step_match = step_valid && step_slot == hdr_i.slot &&
-      step_index == hdr_i.index - GROUP_W'(DueOffset);
+  assign step_match = step_valid && step_slot == hdr_i.slot && step_due == hdr_i.index;
   assign take = due && step_match;
 
   // Taps of the group on the input

@@ -30,7 +30,8 @@ module bhr_jeq_lms_grad
     // Oldest step: G >>> (mu - 1), clamped, zero on held taps
     output logic step_valid_o,
     output logic [SLOT_W-1:0] step_slot_o,
-    output logic [GROUP_W-1:0] step_index_o,
+    // Group of the sector that the step is applied after: its own plus D_lms - 1
+    output logic [GROUP_W-1:0] step_due_o,
     output logic signed [TAPS_TOTAL-1:0][StepWidth-1:0] step_o,
     input logic step_take_i
 );
@@ -65,7 +66,7 @@ module bhr_jeq_lms_grad
   // Control of a record in the gradient stages
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    logic [GROUP_W-1:0] index;
+    logic [GROUP_W-1:0] due;
     logic [MU_W-1:0] mu;
     logic [TAPS_TOTAL-1:0] hold;
   } control_t;
@@ -101,12 +102,13 @@ module bhr_jeq_lms_grad
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      logic [GROUP_W-1:0] back;
+      logic [BankWidth-1:0] back;
       // verilator lint_off UNUSEDSIGNAL // the row bits only
-      logic [GROUP_W-1:0] group;
+      logic [  GROUP_W-1:0] group;
       // verilator lint_on UNUSEDSIGNAL
-      back = GROUP_W'(head_index[BankWidth-1:0] - BankWidth'(bank));
-      group = head_index - back;
+      // Groups back from h to the one this bank holds, in two bits
+      back = head_index[BankWidth-1:0] - BankWidth'(bank);
+      group = head_index - GROUP_W'(back);
       read_row[bank] = group[BankWidth+:RingAddrWidth];
     end
   end
@@ -127,28 +129,36 @@ module bhr_jeq_lms_grad
   end
 
   // Error queue
+  // A record that finds the queue empty is the head in its own cycle, and is launched or dropped
+  // from the input without being written, which saves a cycle of the update's budget.
   record_t queue_q[QueueDepth];
   logic [QueueAddrWidth-1:0] write_ptr_q;
   logic [QueueAddrWidth-1:0] read_ptr_q;
   logic [QueueAddrWidth:0] count_q;
+  record_t incoming;
   record_t head;
+  logic queue_empty;
   logic head_valid;
   logic head_stale;
   logic head_pop;
+  logic push;
 
-  assign head = queue_q[read_ptr_q];
-  assign head_index = head.index;
-  assign head_valid = count_q != '0;
-  assign head_stale = ended_q[head.slot];
-
-  always_ff @(posedge clk_i) begin
-    if (err_i.hdr.valid) begin
-      queue_q[write_ptr_q] <= '{
+  assign incoming = '{
           slot: err_i.hdr.slot,
           index: err_i.hdr.index,
           data: err_i.data,
           err: err_i.err
       };
+  assign queue_empty = count_q == '0;
+  assign head = queue_empty ? incoming : queue_q[read_ptr_q];
+  assign head_index = head.index;
+  assign head_valid = !queue_empty || err_i.hdr.valid;
+  assign head_stale = ended_q[head.slot];
+  assign push = err_i.hdr.valid && !(queue_empty && head_pop);
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[write_ptr_q] <= incoming;
     end
   end
 
@@ -158,13 +168,14 @@ module bhr_jeq_lms_grad
       read_ptr_q <= '0;
       count_q <= '0;
     end else begin
-      if (err_i.hdr.valid) begin
+      if (push) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
-      if (head_pop) begin
+      if (head_pop && !queue_empty) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q <= count_q + (QueueAddrWidth + 1)'(err_i.hdr.valid) - (QueueAddrWidth + 1)'(head_pop);
+      count_q <= count_q + (QueueAddrWidth + 1)'(push) -
+          (QueueAddrWidth + 1)'(head_pop && !queue_empty);
     end
   end
 
@@ -215,7 +226,12 @@ module bhr_jeq_lms_grad
       end else if (cfg_i.main_tap < FIR_TAP_IDX_W'(FIR_TAPS)) begin
         hold[$clog2(TAPS_TOTAL)'(cfg_i.main_tap)] = 1'b1;
       end
-      control_1_q <= '{slot: head.slot, index: head.index, mu: cfg_i.mu, hold: hold};
+      control_1_q <= '{
+          slot: head.slot,
+          due: head.index + GROUP_W'(DELAY_LMS - 1),
+          mu: cfg_i.mu,
+          hold: hold
+      };
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         err_1_q[lane] <= head.data[lane] ? head.err[lane] : '0;
       end
@@ -299,15 +315,14 @@ module bhr_jeq_lms_grad
 
   assign step_valid_o = valid_q[Stages];
   assign step_slot_o = control_4_q.slot;
-  assign step_index_o = control_4_q.index;
+  assign step_due_o = control_4_q.due;
   assign step_o = step_4_q;
 
   // Check the queue, the history reads and the stage handshake
   `BHR_ASSERT_KNOWN(ErrValidKnown_A, err_i.hdr.valid)
   `BHR_ASSERT(ErrKnown_A, err_i.hdr.valid |-> !$isunknown(err_i))
   `BHR_ASSERT(ErrIsGroup_A, err_i.hdr.valid |-> !err_i.hdr.last)
-  `BHR_ASSERT(QueueRoom_A,
-              err_i.hdr.valid |-> count_q < (QueueAddrWidth + 1)'(QueueDepth) || head_pop)
+  `BHR_ASSERT(QueueRoom_A, push |-> count_q < (QueueAddrWidth + 1)'(QueueDepth) || head_pop)
   `BHR_ASSERT(TakeValid_A, step_take_i |-> step_valid_o && !last_stale)
   `BHR_ASSERT(LaunchKnown_A, !$isunknown(launch))
   `BHR_ASSERT(SettingsKnown_A, launch |-> !$isunknown({cfg_i.freeze, cfg_i.mu, cfg_i.main_tap}))
