@@ -42,7 +42,7 @@ module tb_jeq_csr;
     define('h008, RW, 32'h00FF_FFFF, 32'h0010_2010);
     define('h00C, RW, 32'h007F_FFFF, 32'h0011_26E9);
     define('h010, RW, 32'h003F_3F3F, 32'h0000_0000);
-    define('h014, RW, 32'h1F1F_1F1F, 32'h0606_0304);
+    define('h014, RW, 32'h1F1F_1F1F, 32'h0605_0404);
     define('h018, RW, 32'h0000_00FF, 32'h0000_0040);
     define('h01C, RW, 32'h0000_0F1F, 32'h0000_0408);
     define('h020, RW, 32'hFFFF_FFFF, 32'h0000_0000);
