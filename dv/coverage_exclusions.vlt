@@ -21,8 +21,9 @@ coverage_off -file "*rtl/bhr_csr_divider.sv" -lines 99-115 // 99 "`ifndef SYNTHE
 coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-371 // 276 "`ifndef SYNTHESIS" 371 "`endif"
 coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 286-316 // 286 "`ifndef SYNTHESIS" 316 "`endif"
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227 // 141 "`ifndef SYNTHESIS" 227 "`endif"
-coverage_off -file "*rtl/bhr_lane.sv" -lines 404-470 // 404 "`ifndef SYNTHESIS" 470 "`endif"
+coverage_off -file "*rtl/bhr_lane.sv" -lines 165-178 // 165 "`ifndef SYNTHESIS" 178 "`endif"
 coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 174-209 // 174 "`ifndef SYNTHESIS" 209 "`endif"
+coverage_off -file "*rtl/bhr_lane_ctrl.sv" -lines 361-414 // 361 "`ifndef SYNTHESIS" 414 "`endif"
 coverage_off -file "*rtl/bhr_merge.sv" -lines 356-465 // 356 "`ifndef SYNTHESIS" 465 "`endif"
 
 // Elaboration checks
@@ -43,8 +44,8 @@ coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37 // 37 "`BHR_ASSERT_INI
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 50-53 // 50 "`BHR_ASSERT_INIT(TwoSlotsInFlight_A, SLO" 53 "`BHR_ASSERT_INIT(FreeLimitReset_A, FreeL"
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 350 // 350 "`BHR_ASSERT_INIT(CreditLatency_A, CREDIT"
 coverage_off -file "*rtl/bhr_ingress_stream.sv" -lines 55-57 // 55 "`BHR_ASSERT_INIT(FetchAfterSlotStart_A," 57 "`BHR_ASSERT_INIT(FetchFitsSlot_A, FetchL"
-coverage_off -file "*rtl/bhr_lane.sv" -lines 381-383 // 381 "`BHR_ASSERT_INIT(LeadFits_A, REC_LAT >=" 383 "`BHR_ASSERT_INIT(ChainLag_A, CHAIN_LAG ="
 coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 161-163 // 161 "`BHR_ASSERT_INIT(SpreadFits_A, 4 * (Cost" 163 "`BHR_ASSERT_INIT(GammaFits_A, CostCap +"
+coverage_off -file "*rtl/bhr_lane_ctrl.sv" -lines 339-341 // 339 "`BHR_ASSERT_INIT(LeadFits_A, REC_LAT >=" 341 "`BHR_ASSERT_INIT(ChainLag_A, CHAIN_LAG ="
 coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 338-342 // 338 "`BHR_ASSERT_INIT(SoDigits_A, Digits == 4" 342 "`BHR_ASSERT_INIT(MagLimit_A, ((APPMAG_MA"
 coverage_off -file "*rtl/bhr_merge.sv" -lines 343-354 // 343 "`BHR_ASSERT_INIT(OutDataWidth_A, $bits(b" 354 "`BHR_ASSERT_INIT(CreditSlack_A, CreditSl"
 coverage_off -file "*rtl/bhr_merge_fifo.sv" -lines 70 // 70 "`BHR_ASSERT_INIT(DepthPositive_A, DEPTH"
