@@ -28,7 +28,7 @@ ACCURACY_ARGS ?=
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= bhr_ingress_intake bhr_ingress_sched bhr_ingress_reader bhr_ingress_stream \
-  bhr_bmu_pattern bhr_lane bhr_lane_llr bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
+  bhr_bmu_pattern bhr_lane_ctrl bhr_lane_llr bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
   bhr_coef_conv bhr_coef_init bhr_coef_status bhr_csr bhr_csr_quality bhr_rls bhr_rls_cand \
   bhr_rls_issue bhr_rls_math bhr_rls_gain bhr_rls_recip
 MUTANT_JOBS ?= $(JOBS)
