@@ -34,6 +34,15 @@ export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 
+# Hold buffers of inputs that drive macros
+# An input that goes straight to a write pin of a macro needs a hold buffer of its own, and a
+# small block with many of them needs more buffers than hold repair adds by default.
+# HOLD_BUFFER_PERCENT raises that limit for a second hold repair after the clock tree.
+ifneq ($(strip $(HOLD_BUFFER_PERCENT)),)
+export HOLD_BUFFER_PERCENT
+export POST_CTS_TCL = $(LAYOUT_SETTINGS)/hold_repair.tcl
+endif
+
 # Parts and the layouts that place them
 # A part keeps to M5 and has its supply pins there, so that the layout around it can route and
 # strap over it on M6 and M7. PART_LEFS, PART_WC_LIBS, PART_BC_LIBS and PART_GDS list the
