@@ -3,7 +3,7 @@ bhr_lane
 
 A lane runs one slot at a time. A slot holds four jobs of 64 trellis steps each: the forward acquisition FA, the forward recursion F, the backward acquisition BA and the backward recursion B. Every job has its own branch metric unit and its own recursion engine, and each advances one radix-2 step per cycle. FA and BA step together, and F and B step together one cycle later. F writes the forward metrics of its window into the alpha buffer. B reads them back in reverse order and hands alpha, beta and the branch costs of every bit to the LLR former, which returns one ``bhr_llr_t`` per cycle, bit 63 first. The block has two lanes, and the ingress gives them alternate positions.
 
-The unit is ``bhr_lane`` with two submodules. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (240 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
+The unit is ``bhr_lane`` with three submodules besides its BMUs, and ``bhr_lane`` itself only connects them. ``bhr_lane_ctrl`` holds the step control (the slot timetable, the BMU parities, the delayed F and B records and the step counters of the engines) and the alpha buffer. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (240 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
 
 Interface
 ---------
@@ -141,6 +141,55 @@ Each minimum of four is formed with all six comparisons in parallel and one sele
 
 SO belongs to the window. The lane latches it at the slot start, and the former moves it into the scaling stage when index 63 of a window enters stage 6. The next slot can latch a new SO while the previous window still drains, and the window keeps its own value.
 
+Step control
+------------
+
+``bhr_lane_ctrl`` runs the timetable above and hands each submodule its signals. It holds every register of the lane outside the BMUs, the engines and the LLR former, so its outputs to them are those of the lane before the split, cycle for cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``slot_start_i``, ``slot_i``
+     - in
+     - Slot pulse and jobs, as at the lane
+   * - ``so_i[parity]``
+     - in
+     - Output scale SO of each detector snapshot
+   * - ``f_rec_i``, ``b_rec_i``
+     - in
+     - Records of the F and B streams
+   * - ``f_rec_o``, ``b_rec_o``
+     - out
+     - The same records one cycle later, for the F and B units
+   * - ``parity_o[stream]``
+     - out
+     - Snapshot parity of each BMU
+   * - ``start_o``, ``run_o``, ``load_o``
+     - out
+     - Step-0 flag, run flag and copy strobe of each engine
+   * - ``f_chain_o``, ``b_chain_o``
+     - out
+     - F and B start from the end state of their acquisition
+   * - ``alpha_i``
+     - in
+     - Metrics entering the F step, written to the alpha buffer
+   * - ``apri_i``
+     - in
+     - A-priori term of the B unit
+   * - ``alpha_o``, ``apri_o``, ``so_o``, ``idx_o``
+     - out
+     - Alpha of the B step (from the RAM, or the alpha[63] register at step 0), the a-priori term one cycle later, the SO of the window and the bit index 63 - c
+   * - ``y_o``, ``erase_o``, ``known_o``, ``gap_o``
+     - out
+     - B record fields delayed to the B step
+   * - ``win_valid_o``, ``win_o``
+     - out
+     - Window descriptor, as at the lane
+
 Control state and reset
 -----------------------
 
@@ -151,39 +200,61 @@ Assertions
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 68
+   :widths: 30 16 54
 
    * - Assertion
+     - Module
      - Checks
    * - ``LeadFits_A``, ``WinLead_A``, ``ChainLag_A``
+     - ``bhr_lane_ctrl``
      - Elaboration checks that the lead-in ends inside a slot, that the descriptor cycle equals ``WIN_LEAD``, on which the merge's credit check relies, and that F and B lag by one register
    * - ``SlotSpacing_A``
+     - ``bhr_lane_ctrl``
      - Slots of the lane start at least 64 cycles apart
    * - ``SlotKnown_A``, ``SlotStartKnown_A``, ``ScaleKnown_A``
+     - ``bhr_lane_ctrl``
      - The slot pulse is known, and the jobs and the SO of a B job are known at a slot start
    * - ``WindowEmpty_A``
+     - ``bhr_lane_ctrl``
      - The descriptor is empty exactly when B is not valid
    * - ``ForwardStart_A``, ``BackwardStart_A``
+     - ``bhr_lane_ctrl``
      - ``f_from_acq`` and ``b_from_acq`` come only with their job and after a slot that ran FA or BA
    * - ``AlphaSource_A``
+     - ``bhr_lane_ctrl``
      - A valid B job follows a slot that ran F
    * - ``AlphaCollision_A``
+     - ``bhr_lane_ctrl``
      - No read and write of one alpha entry in one cycle
    * - ``AlphaReadOrder_A``, ``AlphaLastOrder_A``
+     - ``bhr_lane_ctrl``
      - Every alpha read, and the alpha[63] register, holds the window of the previous F job: written before the read and not yet overwritten
+   * - ``WinValidKnown_A``, ``WinKnown_A``
+     - ``bhr_lane_ctrl``
+     - The descriptor is known outside reset
    * - ``LoadBeforeStart_A``, ``LoadKnown_A``, ``ChainBuilt_A``
+     - ``bhr_lane_acs``
      - A chained engine steps from its start register only after a copy in the cycle before, and only a chained engine is asked to copy another's metrics
    * - ``MetricSpread_A``
+     - ``bhr_lane_acs``
      - The spread of every engine's metrics stays below 2^14
    * - ``MetricKnown_A``, ``RunKnown_A``
+     - ``bhr_lane_acs``
      - Engine metrics and run flags are known once the engine has run
+   * - ``LlrValidKnown_A``
+     - ``bhr_lane``
+     - The LLR valid is known outside reset
    * - ``WinLeadsLlr_A``, ``LlrFirst_A``
+     - ``bhr_lane``
      - A non-empty descriptor is followed in the next cycle by index 63, and index 63 always follows one
    * - ``LlrOrder_A``
+     - ``bhr_lane``
      - Indices run 63 down to 0 on consecutive cycles
    * - ``InputKnown_A``, ``OutputKnown_A``, ``LlrRange_A``
+     - ``bhr_lane_llr``
      - The former takes and gives known values while valid, and no LLR is -32
    * - ``ExtLimit_A``, ``MagLimit_A``
+     - ``bhr_lane_llr``
      - Elaboration checks that the limits of stage 6 lie beyond the points where the outputs saturate
 
 Cover points record back-to-back slots with a B job, F and B starting from an acquisition, and an alpha read in a cycle with a write.
@@ -210,3 +281,8 @@ The table gives the figures of the two lanes in the whole design (``make synth``
      - +131.8 ps (minima to ext)
 
 The engines fail only in the whole design, where the synthesizer builds them to the period that the BMU multiplies reach. Synthesized alone they leave about 1 ns of the period unused: a plain forward engine reaches 583 ps and a chained one 688 ps by the layout estimate, and the LLR former 527 ps. *Synthesis* lists these runs.
+
+Layout
+------
+
+The lane is laid out in its submodules, each as a unit of its own with its four macros where it has them: ``bhr_lane_ctrl``, the four kinds of recursion engine, the LLR former and the BMU at 16 of its 32 pattern units. ``bhr_lane`` adds only wires between them. *Synthesis*, section *Layout at closure*, gives the figures and the proofs.
