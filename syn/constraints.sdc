@@ -6,6 +6,12 @@ set clock_period 1667
 # Clock
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# Clock margin
+# Setup checks keep 25 ps and hold checks 10 ps of margin for clock jitter and for skew that
+# neither the ideal clock of synthesis nor the clock tree of layout accounts for.
+set_clock_uncertainty -setup 25 [get_clocks clk_i]
+set_clock_uncertainty -hold 10 [get_clocks clk_i]
+
 # Port budgets
 # The neighbours are taken to launch and capture every port in a flop of their own, with some
 # logic and a wire between that flop and our pin. They get 30% of the period on each side, so
