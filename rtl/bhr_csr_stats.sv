@@ -228,9 +228,9 @@ module bhr_csr_stats
     pattern_hit[pattern_event_q[RlsEventDelay].index] = pattern_event_q[RlsEventDelay].valid;
   end
 
-  bhr_csr_adder #(
-      .WIDTH(CountWidth),
-      .LOW_W(CountWidth / 2)
+  // Increment by a parallel prefix, so that the count can be forwarded in the same cycle
+  bhr_prefix_add #(
+      .WIDTH(CountWidth)
   ) u_pattern_add (
       .a_i    (pattern_selected_q),
       .b_i    (CountWidth'(1)),

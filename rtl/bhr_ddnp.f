@@ -17,6 +17,7 @@ rtl/bhr_merge_fifo.sv
 rtl/bhr_merge.sv
 rtl/bhr_rls_pp.sv
 rtl/bhr_rls_csa.sv
+rtl/bhr_prefix_add.sv
 rtl/bhr_rls_add.sv
 rtl/bhr_rls_delay.sv
 rtl/bhr_rls_recip.sv

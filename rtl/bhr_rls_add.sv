@@ -55,7 +55,18 @@ module bhr_rls_add #(
       assign carry_in  = carry_q[segment];
     end
 
-    assign total = {1'b0, a_segment} + {1'b0, b_segment} + (Bits + 1)'(carry_in);
+    // Add by a parallel prefix
+    // Synthesis built a plain add between registers as a ripple chain, which at 24 bits took the
+    // whole period in the timing report of the whole design.
+    bhr_prefix_add #(
+        .WIDTH(Bits)
+    ) u_prefix (
+        .a_i    (a_segment),
+        .b_i    (b_segment),
+        .carry_i(carry_in),
+        .sum_o  (total[Bits-1:0]),
+        .carry_o(total[Bits])
+    );
 
     if (segment < SEGMENTS - 1) begin : g_carry
       always_ff @(posedge clk_i) begin

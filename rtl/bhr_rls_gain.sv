@@ -36,6 +36,7 @@ module bhr_rls_gain
   localparam int unsigned QuadKeptW = QuadTreeW - QuadDrop;
   localparam int unsigned ShiftW = 5;
   localparam int unsigned ShiftMin = 5;
+  localparam int unsigned ShiftCount = 2 ** ShiftW;
   localparam int unsigned GainTreeW = RLS_P_W + CONV_RECIP_W;
   localparam int unsigned GainRawW = GainTreeW - ShiftMin;
 
@@ -51,7 +52,7 @@ module bhr_rls_gain
   logic [GainStage-2:0] valid_q;
 
   logic signed [2:1][X_W-1:0] x_pi;
-  logic [FORGET_K_W-1:0] k_quad;
+  logic [FORGET_K_W-1:0] k_early;
 
   // P x
   logic [1:0][PiRows-1:0][PiTreeW-1:0] pi_rows;
@@ -75,7 +76,9 @@ module bhr_rls_gain
   logic quad_negative_recip;
   logic [CONV_RECIP_W-1:0] recip;
   logic [ShiftW-1:0] recip_shift;
+  logic [ShiftW-1:0] shift_early;
   logic [ShiftW-1:0] gain_shift;
+  logic [ShiftCount-1:0] shift_select_q;
 
   // Gain
   logic [GainTreeW-1:0] gain_round;
@@ -85,7 +88,6 @@ module bhr_rls_gain
   logic [1:0][GainTreeW-1:0] gain_sum_q;
   logic [1:0][GainTreeW-1:0] gain_carry_q;
   logic [1:0][GainTreeW-1:ShiftMin] gain_raw;
-  logic signed [1:0][GainRawW-1:0] gain_shifted;
   logic signed [1:0][RLS_P_W-1:0] gain_d;
   logic signed [1:0][RLS_P_W-1:0] gain_q;
   logic [1:0] gain_saturated;
@@ -183,11 +185,11 @@ module bhr_rls_gain
 
   bhr_rls_delay #(
       .WIDTH(FORGET_K_W),
-      .DEPTH(QuadStage)
-  ) u_k_quad (
+      .DEPTH(QuadStage - 1)
+  ) u_k_early (
       .clk_i (clk_i),
       .data_i(k_i),
-      .data_o(k_quad)
+      .data_o(k_early)
   );
 
   // Quadratic form s = x1 pi1 + x2 pi2
@@ -246,13 +248,13 @@ module bhr_rls_gain
       .S_DROP (QuadDrop),
       .SHIFT_W(ShiftW)
   ) u_recip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .check_i(valid_q[QuadStage-1] && !quad_total[QuadTreeW-1]),
-      .s_i    (quad_total),
-      .k_i    (k_quad),
-      .recip_o(recip),
-      .shift_o(recip_shift)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .check_i  (valid_q[QuadStage-1] && !quad_total[QuadTreeW-1]),
+      .s_i      (quad_total),
+      .k_early_i(k_early),
+      .recip_o  (recip),
+      .shift_o  (recip_shift)
   );
 
   bhr_rls_delay #(
@@ -328,25 +330,37 @@ module bhr_rls_gain
 
   bhr_rls_delay #(
       .WIDTH(ShiftW),
-      .DEPTH(GainStage - 1 - RecipStage)
-  ) u_gain_shift (
+      .DEPTH(GainStage - 2 - RecipStage)
+  ) u_shift_early (
       .clk_i (clk_i),
       .data_i(recip_shift),
-      .data_o(gain_shift)
+      .data_o(shift_early)
   );
 
-  // Shift and saturate the gains
+  // Decode h a stage early, so that the shift and the saturation are selected by registers
+  // Every value of h is decoded, so that the gains equal the plain shift by h - 5 (modulo 32) even
+  // in the cycles of an update with s < 0, whose h lies outside 5 to 24.
+  always_ff @(posedge clk_i) begin
+    gain_shift <= shift_early;
+    for (int unsigned shift = 0; shift < ShiftCount; shift++) begin
+      shift_select_q[shift] <= shift_early == ShiftW'(shift);
+    end
+  end
+
+  // Shift and saturate each gain for every h, and keep the one that h selects
   always_comb begin
     for (int unsigned index = 0; index < 2; index++) begin
-      gain_shifted[index] = $signed(gain_raw[index]) >>> (gain_shift - ShiftW'(ShiftMin));
-      gain_saturated[index] = !(&gain_shifted[index][GainRawW-1:RLS_P_W-1]) &&
-          |gain_shifted[index][GainRawW-1:RLS_P_W-1];
-      if (!gain_saturated[index]) begin
-        gain_d[index] = gain_shifted[index][RLS_P_W-1:0];
-      end else if (gain_shifted[index][GainRawW-1]) begin
-        gain_d[index] = PMin;
-      end else begin
-        gain_d[index] = PMax;
+      gain_d[index] = '0;
+      gain_saturated[index] = 1'b0;
+      for (int unsigned shift = 0; shift < ShiftCount; shift++) begin
+        logic [GainRawW-1:0] shifted;
+        logic saturated;
+
+        shifted   = $signed(gain_raw[index]) >>> ShiftW'(shift - ShiftMin);
+        saturated = !(&shifted[GainRawW-1:RLS_P_W-1]) && |shifted[GainRawW-1:RLS_P_W-1];
+        gain_d[index] |= {RLS_P_W{shift_select_q[shift]}} &
+            (!saturated ? shifted[RLS_P_W-1:0] : shifted[GainRawW-1] ? PMin : PMax);
+        gain_saturated[index] |= shift_select_q[shift] & saturated;
       end
     end
   end
@@ -368,6 +382,30 @@ module bhr_rls_gain
 
   `BHR_ASSERT_INIT(Latency_A, LATENCY == GainStage)
   `BHR_ASSERT_INIT(QuadFraction_A, RLS_S_FRAC == RLS_X_FRAC + RLS_PI_FRAC)
+
+`ifndef SYNTHESIS
+  logic signed [1:0][RLS_P_W-1:0] plain_gain;
+
+  // Form the gains by the plain shift and saturation for the check
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      logic signed [GainRawW-1:0] shifted;
+
+      shifted = $signed(gain_raw[index]) >>> (gain_shift - ShiftW'(ShiftMin));
+      if (&shifted[GainRawW-1:RLS_P_W-1] || !(|shifted[GainRawW-1:RLS_P_W-1])) begin
+        plain_gain[index] = shifted[RLS_P_W-1:0];
+      end else if (shifted[GainRawW-1]) begin
+        plain_gain[index] = PMin;
+      end else begin
+        plain_gain[index] = PMax;
+      end
+    end
+  end
+`endif
+
+  // Check the one-hot h and the selected gains against the plain shift
+  `BHR_ASSERT(ShiftSelect_A, valid_q[GainStage-2] |-> $onehot(shift_select_q))
+  `BHR_ASSERT(GainShift_A, valid_q[GainStage-2] |-> gain_d == plain_gain)
 
   // Cover s < 0 and every saturation
   `BHR_COVER(QuadNegative_C, valid_q[RecipStage-1] && quad_negative_recip)

@@ -16,7 +16,8 @@ module bhr_rls_recip
     // Valid and s >= 0, for the range checks
     input logic                         check_i,
     input logic signed [       S_W-1:0] s_i,
-    input logic        [FORGET_K_W-1:0] k_i,
+    // K one cycle ahead of s
+    input logic        [FORGET_K_W-1:0] k_early_i,
 
     output logic [CONV_RECIP_W-1:0] recip_o,
     output logic [     SHIFT_W-1:0] shift_o
@@ -37,11 +38,15 @@ module bhr_rls_recip
   localparam int unsigned AlignShift = SumLow + FORGET_K_MIN - S_DROP;
 
   localparam int unsigned PositionW = $clog2(DenW);
+  localparam int unsigned KCount = 2 ** FORGET_K_W;
 
-  logic signed [SumW-1:0] aligned;
-  logic [SumW-1:0] offset;
+  logic [FORGET_K_W-1:0] k_sum_q;
+  logic [KCount-1:0] k_select_q;
+  logic [SumW-1:0] offset_q;
+  logic [SumW-1:0] aligned;
   // verilator lint_off UNUSEDSIGNAL // the low bits carry into the kept ones only
   logic [SumW-1:0] denominator;
+  logic denominator_carry;
   // verilator lint_on UNUSEDSIGNAL
   logic [DenW-1:0] denominator_q;
   logic [FORGET_K_W-1:0] k_q;
@@ -56,17 +61,42 @@ module bhr_rls_recip
   logic [CONV_RECIP_W-1:0] recip_q;
   logic check_q;
 
-  // Align s >>> K to the sum and add the K-dependent constant
-  always_comb begin
-    aligned = SumW'(s_i <<< AlignShift) >>> (k_i - FORGET_K_W'(FORGET_K_MIN));
-    offset = SumW'(1) << (RLS_S_FRAC - SumLow);
-    offset = offset - (SumW'(1) << (FORGET_K_W'(FORGET_K_MAX) - k_i));
-    denominator = aligned + offset;
+  // Decode K and form 2^28 - 2^(28-K) a cycle ahead of s
+  // The shift of s and the constant then come from registers, and only the one-hot select and the
+  // add lie between s and the denominator register. Every value of K is decoded, so that the sum
+  // equals the plain one also in cycles without an update, where K can lie outside 6 to 12.
+  always_ff @(posedge clk_i) begin
+    k_sum_q <= k_early_i;
+    for (int unsigned k = 0; k < KCount; k++) begin
+      k_select_q[k] <= k_early_i == FORGET_K_W'(k);
+    end
+    offset_q <= (SumW'(1) << (RLS_S_FRAC - SumLow)) -
+        (SumW'(1) << (FORGET_K_W'(FORGET_K_MAX) - k_early_i));
   end
+
+  // Align s >>> K to the sum by the one-hot K
+  always_comb begin
+    aligned = '0;
+    for (int unsigned k = 0; k < KCount; k++) begin
+      aligned |= {SumW{k_select_q[k]}} &
+          SumW'(SumW'(s_i <<< AlignShift) >>> FORGET_K_W'(k - FORGET_K_MIN));
+    end
+  end
+
+  // Add by a parallel prefix, because synthesis built a ripple chain behind the select
+  bhr_prefix_add #(
+      .WIDTH(SumW)
+  ) u_sum (
+      .a_i    (aligned),
+      .b_i    (offset_q),
+      .carry_i(1'b0),
+      .sum_o  (denominator),
+      .carry_o(denominator_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     denominator_q <= denominator[SumW-1:SumDrop];
-    k_q <= k_i;
+    k_q <= k_sum_q;
   end
 
   // Find the msb and take the seven bits below it
@@ -111,6 +141,21 @@ module bhr_rls_recip
   `BHR_ASSERT_INIT(IndexWidth_A, CONV_ENTRIES == 2 ** CONV_IDX_W)
   `BHR_ASSERT_INIT(KeptBits_A, S_DROP <= SumLow + FORGET_K_MIN)
   `BHR_ASSERT_INIT(ShiftWidth_A, 2 ** SHIFT_W > MsbMax + FORGET_K_MAX - RLS_S_FRAC)
+
+`ifndef SYNTHESIS
+  logic [SumW-1:0] plain_denominator;
+
+  // Form the plain sum for the check
+  always_comb begin
+    plain_denominator = SumW'(s_i <<< AlignShift) >>> (k_sum_q - FORGET_K_W'(FORGET_K_MIN));
+    plain_denominator += SumW'(1) << (RLS_S_FRAC - SumLow);
+    plain_denominator -= SumW'(1) << (FORGET_K_W'(FORGET_K_MAX) - k_sum_q);
+  end
+`endif
+
+  // Check the one-hot select and the sum against the plain shift and constant
+  `BHR_ASSERT(KSelect_A, check_i |-> $onehot(k_select_q))
+  `BHR_ASSERT(Denominator_A, check_i |-> denominator == plain_denominator)
 
   // Check the ranges of the specification: msb of d in 27 to 40, h in 5 to 24
   `BHR_ASSERT(MsbRange_A, check_q |-> |denominator_q[DenW-1:CONV_IDX_W])

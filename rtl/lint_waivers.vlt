@@ -6,3 +6,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/bhr_ram_1r1w.sv" -match "*rdata_padd
 // The last stage shifts on the clock and drives the asynchronous resets downstream. The
 // disable condition of every assertion also counts as a synchronous use of that reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/bhr_rst_sync.sv" -match "*sync_q*"
+
+// The linter inlines the pattern unit into the BMU in some builds of the whole design, and then
+// takes the compress functions of the two modules for declarations in nested scopes.
+lint_off -rule VARHIDDEN -file "*rtl/bhr_bmu_pattern.sv" -match "*compress*"
