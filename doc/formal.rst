@@ -370,7 +370,7 @@ Every top-level test runs a latency check, ``bhr_progress_check`` in ``dv/tb``, 
 - ``s_axis_tvalid_i`` was low in a cycle after the beat and before the last beat of its sector was accepted, since the window of the beat cannot start without the rest of its input;
 - an initialization pass ran (``init_busy`` high) in such a cycle, since the pass refuses input by design.
 
-The check also fails when an output beat comes without an input beat and when more than 8192 beats are inside. It ends by printing how many beats it held to the limit and the longest latency among them. It stayed quiet in all 42 tests of ``dv/tests.mk`` under ``make test`` in the simulator (Poppy). The longest latency it held was 304 cycles, in ``stall_finding1``, for a beat accepted soon after an output stall ended, when the merge still held earlier windows. Short sectors reached 274 cycles (``smoke``, ``sector_lengths``), and ``throughput`` 242. To see that it fires, ``formal/progress_plants.tsv`` lists a deliberate test bug, which the mutant runner applies to a copy of the RTL (``python3 dv/mutants/run.py --table formal/progress_plants.tsv --units bhr_ingress_sched --sim poppy``). It starts each lane with one merge credit instead of three, which delays the slots without changing any LLR, and ``LatencyBound_A`` failed in ``smoke`` on beat 326 after 321 cycles.
+The check also fails when an output beat comes without an input beat and when more than 8192 beats are inside. It ends by printing how many beats it held to the limit and the longest latency among them. It stayed quiet in all 42 tests of ``dv/tests.mk`` under ``make test``. The longest latency it held was 304 cycles, in ``stall_finding1``, for a beat accepted soon after an output stall ended, when the merge still held earlier windows. Short sectors reached 274 cycles (``smoke``, ``sector_lengths``), and ``throughput`` 242. To see that it fires, ``formal/progress_plants.tsv`` lists a deliberate test bug, which the mutant runner applies to a copy of the RTL (``python3 dv/mutants/run.py --table formal/progress_plants.tsv --units bhr_ingress_sched --sim SIM``, with the simulator that ``make`` uses as ``SIM``). It starts each lane with one merge credit instead of three, which delays the slots without changing any LLR, and ``LatencyBound_A`` failed in ``smoke`` on beat 326 after 321 cycles.
 
 Simulation of the same properties
 ---------------------------------

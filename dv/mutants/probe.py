@@ -297,7 +297,8 @@ def probe_one(row, own, top, sim, times, slack, keep, limit):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--sim", default="poppy")
+    parser.add_argument("--sim", default=os.environ.get("SIM"),
+                        help="simulator, as make's SIM (default: the SIM environment variable)")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--units", default="", help="units to run (default: all, in order)")
     parser.add_argument("--ids", default="", help="only these mutant ids")
@@ -327,6 +328,8 @@ def main():
     if args.summary:
         summarize(rows)
         return 0
+    if not args.sim:
+        parser.error("name the simulator with --sim or SIM")
     if args.eqy:
         for key in args.eqy.replace(",", " ").split():
             write_eqy(next(row for row in rows if row["id"] == key))
