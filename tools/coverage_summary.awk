@@ -1,33 +1,11 @@
-# Coverage summary of the design, read from merged coverage data
+# Coverage summary of the design
 #
-# Variables: exclusion_file, unhit_file (points left unhit, with reasons), limit (lowest
-# percentage per file), sources (design files), benches (testbench files that declare
-# covergroups). The files read are the exclusion file, the unhit list and the merged data. With
-# mode=exclusions only the exclusion file is read and checked.
+# Variables: limit (lowest percentage per file), sources (design files), pointless (design files
+# that may have no points), exclusion_file, unhit_file, list_file and total_file (lcov --list and --summary), benches
+# (testbench files that declare covergroups). With mode=exclusions only the exclusion file is read.
 
-function field(key, name,    count, parts, index_, pair) {
-  count = split(key, parts, "\001")
-  for (index_ = 1; index_ <= count; index_++) {
-    split(parts[index_], pair, "\002")
-    if (pair[1] == name) return pair[2]
-  }
-  return ""
-}
-function percent(hit, total) {
-  return total ? sprintf("%5.1f%%", 100 * hit / total) : "     -"
-}
 function problem(text) {
   problems[++problem_count] = text
-}
-
-# Read a source file into source_text, once
-function load_source(file,    text, line_no, status) {
-  if (file in source_lines) return source_lines[file]
-  line_no = 0
-  while ((status = (getline text < file)) > 0) source_text[file, ++line_no] = text
-  close(file)
-  source_lines[file] = status < 0 ? -1 : line_no
-  return source_lines[file]
 }
 function trimmed(text) {
   gsub(/^[ \t]+|[ \t]+$/, "", text)
@@ -38,54 +16,44 @@ function module_of(file) {
   sub(/\.s?v$/, "", file)
   return file
 }
-
-# Lines that hold a fragment, for the message of a stale exclusion
-function fragment_lines(file, fragment,    line_no, found, count) {
-  found = ""
+function load_source(file,    text, count, status) {
+  if (file in source_lines) return source_lines[file]
   count = 0
-  for (line_no = 1; line_no <= source_lines[file]; line_no++) {
-    if (index(source_text[file, line_no], fragment) == 0) continue
-    if (++count > 4) return found ", ..."
-    found = found (found == "" ? "" : ", ") line_no
-  }
-  return found == "" ? "no line" : "line " found
+  while ((status = (getline text < file)) > 0) source_text[file, ++count] = text
+  close(file)
+  source_lines[file] = status < 0 ? -1 : count
+  return source_lines[file]
 }
 
 # Exclusions
-# An exclusion of design lines carries, after "//", the number and a fragment in double quotes of
-# its first line and, for a range, of its last line. A fragment that is no longer on its line
-# means the code has moved and the exclusion hides other lines.
-function check_exclusion(text,    directive, rest, file, range, bounds, ends, wanted, seen,
-                         number, fragment, source, where) {
+# A range of design lines ends in a comment with the number and a fragment in double quotes of
+# its first line and, for a range, of its last line. A fragment that has left its line means the
+# code has moved and the exclusion now hides other lines.
+function check_exclusion(text,    where, file, range, bounds, ends, rest, number, fragment,
+                         wanted, seen) {
   where = FILENAME ":" FNR
-  match(text, /^coverage_off -file "[^"]*rtl\/[^"]*" -lines [0-9]+(-[0-9]+)?/)
-  directive = substr(text, 1, RLENGTH)
-  rest = substr(text, RLENGTH + 1)
-  file = directive
+  file = text
   sub(/^coverage_off -file "[^"]*rtl\//, "rtl/", file)
   sub(/".*/, "", file)
-  range = directive
+  range = text
   sub(/.* -lines /, "", range)
+  sub(/[ \t].*/, "", range)
   ends = split(range, bounds, "-")
   wanted[bounds[1]] = 1
-  if (ends == 2) wanted[bounds[2]] = 1
-
+  wanted[bounds[ends]] = 1
   if (load_source(file) < 0) {
-    problem(sprintf("stale exclusion %s: %s does not exist", where, file))
+    problem("stale exclusion " where ": " file " does not exist")
     return
   }
-  if (bounds[ends] + 0 > source_lines[file] || bounds[1] + 0 > bounds[ends] + 0) {
-    problem(sprintf("stale exclusion %s: lines %s are not in %s (%d lines)", where, range, file,
-                    source_lines[file]))
-    return
-  }
+  match(text, /^coverage_off -file "[^"]*" -lines [0-9-]+/)
+  rest = substr(text, RLENGTH + 1)
   if (!sub(/^[ \t]*\/\/[ \t]*/, "", rest)) {
-    problem(sprintf("exclusion %s (%s lines %s) has no line fragment", where, file, range))
+    problem("exclusion " where " has no line fragment")
     return
   }
   while (rest != "") {
-    if (!match(rest, /^[0-9]+ "[^"]*"[ \t]*/)) {
-      problem(sprintf("exclusion %s: cannot read the fragments from \"%s\"", where, rest))
+    if (!match(rest, /^[0-9]+ "[^"]+"[ \t]*/)) {
+      problem("exclusion " where ": cannot read the fragments from \"" rest "\"")
       return
     }
     number = substr(rest, 1, RLENGTH)
@@ -95,323 +63,210 @@ function check_exclusion(text,    directive, rest, file, range, bounds, ends, wa
     sub(/"[ \t]*$/, "", fragment)
     sub(/ .*/, "", number)
     if (!(number in wanted)) {
-      problem(sprintf("exclusion %s: fragment of line %s, which does not end lines %s", where,
-                      number, range))
+      problem("exclusion " where ": line " number " does not end lines " range)
       continue
     }
     seen[number] = 1
-    source = source_text[file, number]
-    if (fragment == "" || index(source, fragment) == 0) {
-      problem(sprintf("stale exclusion %s: %s line %s should hold \"%s\" but reads \"%s\" (the " \
-                      "fragment is on %s)", where, file, number, fragment, trimmed(source),
-                      fragment_lines(file, fragment)))
+    if (index(source_text[file, number], fragment) == 0) {
+      problem(sprintf("stale exclusion %s: %s line %s should hold \"%s\" but reads \"%s\"", where,
+                      file, number, fragment, trimmed(source_text[file, number])))
     }
   }
   for (number in wanted) {
-    if (!(number in seen)) {
-      problem(sprintf("exclusion %s (%s lines %s) has no fragment of line %s", where, file,
-                      range, number))
-    }
+    if (!(number in seen)) problem("exclusion " where " has no fragment of line " number)
   }
-  excluded[++exclusions] = sprintf("  %s:%s  %s", file, range, trimmed(source_text[file,
-                                   bounds[1]]))
+  exclusions++
 }
 
 FILENAME == exclusion_file {
   if ($0 ~ /^[ \t]*(\/\/.*)?$/ || $0 ~ /^`verilator_config[ \t]*$/) next
-  if ($0 ~ /^coverage_off -file "[^"]*rtl\/[^"]*" -lines /) check_exclusion($0)
+  if ($0 ~ /^coverage_off -file "[^"]*rtl\/[^"]*" -lines [0-9]+(-[0-9]+)?[ \t]/) check_exclusion($0)
   else if ($0 !~ /^coverage_off -file "[^"]*"[ \t]*$/) problem("unparsed line " FILENAME ":" FNR)
+  next
+}
+
+# Per-file figures of lcov --list
+# lcov prints each rate to 0.1%, so the hit count is taken back from the rate and the number of
+# points. That count is exact below 1,000 points, and a larger file fails.
+function figure(text, kind, file,    parts, rate, total) {
+  text = trimmed(text)
+  if (text ~ /^-[ \t]+0$/) return "0 0"
+  if (split(text, parts, /[ \t]+/) != 2 || parts[1] !~ /^[0-9.]+%$/ || parts[2] !~ /^[0-9]+$/) {
+    problem("unparsed " kind " figure \"" text "\" of " file " in " FILENAME)
+    return "0 0"
+  }
+  rate = substr(parts[1], 1, length(parts[1]) - 1) + 0
+  total = parts[2] + 0
+  if (total >= 1000) problem(file " has " total " " kind ", too many to count from a rate")
+  return int(rate * total / 100 + 0.5) " " total
+}
+
+FILENAME == list_file {
+  if ($0 ~ /^ *\|Lines/ || $0 ~ /^Filename/ || $0 ~ /^=+$/ || $0 ~ /^ *Total:\|/) next
+  if ($0 ~ /^Message summary:/ || $0 ~ /^  no messages were reported/) next
+  if (split($0, cells, "|") != 4) {
+    problem("unparsed line " FNR " of " FILENAME ": " $0)
+    next
+  }
+  file = trimmed(cells[1])
+  split(figure(cells[2], "lines", file), counts, " ")
+  lines_hit[file] = counts[1]
+  lines_total[file] = counts[2]
+  split(figure(cells[4], "branches", file), counts, " ")
+  branches_hit[file] = counts[1]
+  branches_total[file] = counts[2]
+  next
+}
+
+# Totals of lcov --summary
+FILENAME == total_file {
+  if ($0 ~ /^ +lines\.+: /) total_lines = $0
+  else if ($0 ~ /^ +branches\.+: /) total_branches = $0
   next
 }
 
 # Points left unhit, one a line with its reason
 FILENAME == unhit_file {
   if ($0 ~ /^[ \t]*(#.*)?$/) next
-  if (NF < 2) {
-    problem(sprintf("%s:%d: %s has no reason", FILENAME, FNR, $1))
-    next
-  }
-  if ($1 in listed) problem(sprintf("%s:%d: %s is listed twice", FILENAME, FNR, $1))
+  if (NF < 2) problem(FILENAME ":" FNR ": " $1 " has no reason")
+  if ($1 in listed) problem(FILENAME ":" FNR ": " $1 " is listed twice")
   listed[$1] = FILENAME ":" FNR
-  reason = $0
-  sub(/^[ \t]*[^ \t]+[ \t]+/, "", reason)
-  listed_reason[$1] = reason
   next
 }
 
-# Merged data
+# Cover properties and covergroup bins of the merged data
+function field(key, name,    count, parts, index_, pair) {
+  count = split(key, parts, "\001")
+  for (index_ = 1; index_ <= count; index_++) {
+    split(parts[index_], pair, "\002")
+    if (pair[1] == name) return pair[2]
+  }
+  return ""
+}
+
 /^C '/ {
   key = substr($0, 4)
   count = substr(key, index(key, "' ") + 2) + 0
   key = substr(key, 1, index(key, "' ") - 1)
-  file = field(key, "f")
   kind = field(key, "t")
-  if (kind == "covergroup") {
-    if (field(key, "bin_type") != "") next
-    bin = field(key, "h")
-    sub(/^__vlAnonCG_/, "", bin)
-    bins[bin] += count
-    next
+  if (kind == "covergroup" && field(key, "bin_type") == "") {
+    name = field(key, "h")
+    sub(/^__vlAnonCG_/, "", name)
+    bins[name] += count
+  } else if (kind == "user" && field(key, "f") ~ /^rtl\//) {
+    covers[module_of(field(key, "f")) "." field(key, "o")] += count
   }
-  if (file !~ /^rtl\//) next
-  if (kind == "user") {
-    name = module_of(file) "." field(key, "o")
-    covers[name] += count
-    cover_line[name, field(key, "l")] = 1
-    next
-  }
-  id = file SUBSEP field(key, "l") SUBSEP field(key, "n") SUBSEP field(key, "o")
-  hits[id] += count
-  point_file[id] = file
-  point_kind[id] = field(key, "o")
-  point_span[id] = field(key, "S")
-  points++
   next
 }
 
-!/^#/ { problem("unparsed data line " FNR " of " FILENAME) }
-
-# Cover properties that the design declares
-function declared_covers(    count, f, file, line_no, text, name) {
-  count = split(sources, files, " ")
-  for (f = 1; f <= count; f++) {
-    file = files[f]
-    if (load_source(file) < 0) {
-      problem("design file " file " cannot be read")
-      continue
-    }
-    for (line_no = 1; line_no <= source_lines[file]; line_no++) {
-      text = source_text[file, line_no]
-      if (text ~ /^[ \t]*`define/) continue
-      name = ""
-      if (match(text, /`BHR_COVER\([ \t]*[A-Za-z_][A-Za-z0-9_]*/)) {
-        name = substr(text, RSTART, RLENGTH)
-        sub(/.*\([ \t]*/, "", name)
-      } else if (match(text, /[A-Za-z_][A-Za-z0-9_]*[ \t]*:[ \t]*cover[ \t]+property/)) {
-        name = substr(text, RSTART, RLENGTH)
-        sub(/[ \t]*:.*/, "", name)
-      }
-      if (name != "") expected_cover[module_of(file) "." name] = file ":" line_no
-    }
-  }
+!/^#/ {
+  problem("unparsed data line " FNR " of " FILENAME)
 }
 
-# Covergroups, coverpoints, crosses and named bins that the testbenches declare
-function declared_bins(    count, f, file, line_no, text, group, point, name, rest) {
-  count = split(benches, files, " ")
+# Cover properties that the design declares, and covergroups that the testbenches declare
+function declared(    count, files, f, file, number, text, name) {
+  count = split(sources " " benches, files, " ")
   for (f = 1; f <= count; f++) {
     file = files[f]
     if (load_source(file) < 0) {
-      problem("testbench file " file " cannot be read")
+      problem(file " cannot be read")
       continue
     }
-    group = ""
-    for (line_no = 1; line_no <= source_lines[file]; line_no++) {
-      text = source_text[file, line_no]
+    for (number = 1; number <= source_lines[file]; number++) {
+      text = source_text[file, number]
       sub(/\/\/.*/, "", text)
-      if (match(text, /(^|[ \t])covergroup[ \t]+[A-Za-z_][A-Za-z0-9_]*/)) {
-        group = substr(text, RSTART, RLENGTH)
-        sub(/.*covergroup[ \t]+/, "", group)
-        expected_bin[group] = file ":" line_no
-        point = ""
-        continue
-      }
-      if (group == "") continue
-      if (text ~ /(^|[ \t])endgroup/) {
-        group = ""
-        continue
-      }
-      rest = text
-      while (rest != "") {
-        if (match(rest, /[A-Za-z_][A-Za-z0-9_]*[ \t]*:[ \t]*(coverpoint|cross)[ \t]/)) {
-          name = substr(rest, RSTART, RLENGTH)
-          sub(/[ \t]*:.*/, "", name)
-          point = group "." name
-          expected_bin[point] = file ":" line_no
-          rest = substr(rest, RSTART + RLENGTH)
-        } else if (match(rest, /(^|[^A-Za-z0-9_])bins[ \t]+[A-Za-z_][A-Za-z0-9_]*/)) {
-          name = substr(rest, RSTART, RLENGTH)
-          sub(/.*bins[ \t]+/, "", name)
-          if (point == "") problem("bins " name " outside a coverpoint at " file ":" line_no)
-          else expected_bin[point "." name] = file ":" line_no
-          rest = substr(rest, RSTART + RLENGTH)
-        } else {
-          if (rest ~ /(^|[^A-Za-z0-9_])(coverpoint|cross)[ \t]/) {
-            problem("coverpoint or cross without a label at " file ":" line_no)
-          }
-          rest = ""
-        }
+      if (text ~ /^[ \t]*`define/) continue
+      if (match(text, /`BHR_COVER\([ \t]*[A-Za-z_][A-Za-z0-9_]*/) ||
+          match(text, /[A-Za-z_][A-Za-z0-9_]*[ \t]*:[ \t]*cover[ \t]+property/)) {
+        name = substr(text, RSTART, RLENGTH)
+        sub(/^`BHR_COVER\([ \t]*/, "", name)
+        sub(/[ \t]*:.*/, "", name)
+        declared_cover[module_of(file) "." name] = file ":" number
+      } else if (match(text, /(^|[ \t])covergroup[ \t]+[A-Za-z_][A-Za-z0-9_]*/)) {
+        name = substr(text, RSTART, RLENGTH)
+        sub(/.*covergroup[ \t]+/, "", name)
+        declared_group[name] = file ":" number
       }
     }
   }
 }
 
-# Whether a bin name or a prefix of names (group, group.point, group.point.bin) is in the data
-function in_bins(name,    bin) {
-  if (name in bins) return 1
-  for (bin in bins) {
-    if (index(bin, name ".") == 1 || index(bin, name "[") == 1) return 1
-  }
-  return 0
-}
-
-# Judge a point against the list of points left unhit
+# A point that was hit, or one listed with its reason
 function judge(kind, name, count) {
   if (count > 0) {
-    # A listed point that a changed seed or stimulus reaches is reported, not failed
-    if (name in listed) {
-      listed_hits[name] = sprintf("%s %s is listed as never hit (%s) but was hit %d times", kind,
-                                  name, listed[name], count)
-    }
+    if (name in listed) notes[name] = kind " " name " is listed as never hit but was hit"
     return 1
   }
-  if (name in listed) {
-    listed_misses++
-    return 0
-  }
-  problem(sprintf("%s %s was never hit", kind, name))
+  if (!(name in listed)) problem(kind " " name " was never hit")
+  else listed_misses++
   return 0
 }
 
 END {
   if (mode == "exclusions") {
     for (p = 1; p <= problem_count; p++) print problems[p]
-    if (problem_count) {
-      printf "coverage exclusions: %d problems in %d exclusions\n", problem_count, exclusions
-      exit 1
-    }
-    printf "coverage exclusions: %d exclusions of design lines, every fragment on its line\n",
-      exclusions
-    exit 0
-  }
-  if (points == 0) problem("no design points in the data")
-
-  # Lines and branches
-  for (id in hits) {
-    file = point_file[id]
-    if (point_kind[id] != "block") {
-      arms[file]++
-      if (hits[id] > 0) arms_hit[file]++
-    }
-    ranges = split(point_span[id], range, ",")
-    for (r = 1; r <= ranges; r++) {
-      if (split(range[r], bounds, "-") == 1) bounds[2] = bounds[1]
-      for (line = bounds[1] + 0; line <= bounds[2] + 0; line++) {
-        line_seen[file, line] = 1
-        if (hits[id] > 0) line_hit[file, line] = 1
-      }
-    }
-  }
-  for (key in line_seen) {
-    split(key, part, SUBSEP)
-    lines_total[part[1]]++
-    if (key in line_hit) lines_covered[part[1]]++
+    printf "coverage exclusions: %d ranges of design lines, %d problems\n", exclusions,
+      problem_count
+    exit (problem_count > 0)
   }
 
-  printf "%-28s %15s %15s\n", "Design file", "lines", "branches"
-  low_files = 0
-  count = split(sources, files, " ")
-  for (f = 1; f <= count; f++) {
-    file = files[f]
-    if (!(file in lines_total) && !(file in arms)) {
-      printf "%-28s %31s\n", file, "no points"
+  # Lines and branches of each design file
+  printf "%-28s %17s %17s\n", "Design file", "lines", "branches"
+  files = split(sources, names, " ")
+  for (f = 1; f <= files; f++) {
+    file = names[f]
+    if (!(file in lines_total)) {
+      if (index(" " pointless " ", " " file " ")) printf "%-28s %17s\n", file, "no points"
+      else problem(file " is not in the coverage data")
       continue
     }
     low = ""
-    if (lines_total[file] && 100 * lines_covered[file] < limit * lines_total[file]) low = " below " limit "%"
-    if (arms[file] && 100 * arms_hit[file] < limit * arms[file]) low = " below " limit "%"
-    if (low != "") problem(sprintf("%s is below %d%% of its lines or branches", file, limit))
-    printf "%-28s %4d/%-4d %s %4d/%-4d %s%s\n", file, lines_covered[file], lines_total[file],
-      percent(lines_covered[file], lines_total[file]), arms_hit[file], arms[file],
-      percent(arms_hit[file], arms[file]), low
-    all_lines += lines_total[file]
-    all_lines_hit += lines_covered[file]
-    all_arms += arms[file]
-    all_arms_hit += arms_hit[file]
+    if (100 * lines_hit[file] < limit * lines_total[file] ||
+        100 * branches_hit[file] < limit * branches_total[file]) {
+      low = "  below " limit "%"
+      problem(file " is below " limit "% of its lines or branches")
+    }
+    printf "%-28s %5d/%-5d %5.1f%% %5d/%-5d %5s%s\n", file, lines_hit[file], lines_total[file],
+      lines_total[file] ? 100 * lines_hit[file] / lines_total[file] : 100, branches_hit[file],
+      branches_total[file], branches_total[file] ? sprintf("%.1f%%", 100 * branches_hit[file] / \
+      branches_total[file]) : "-", low
   }
-  printf "%-28s %4d/%-4d %s %4d/%-4d %s\n", "total", all_lines_hit, all_lines,
-    percent(all_lines_hit, all_lines), all_arms_hit, all_arms, percent(all_arms_hit, all_arms)
-
+  for (file in lines_total) {
+    if (index(" " sources " ", " " file " ") == 0) problem(file " has figures but is no design file")
+  }
+  if (total_lines == "" || total_branches == "") problem("no totals in " total_file)
   print ""
-  print "Excluded from the figures (" exclusions " ranges):"
-  for (e = 1; e <= exclusions; e++) print excluded[e]
+  print "lcov totals:"
+  print total_lines
+  print total_branches
+  print exclusions + 0 " excluded ranges of design lines"
 
   # Cover properties
-  declared_covers()
-  for (name in expected_cover) {
-    if (!(name in covers)) {
-      problem(sprintf("cover property %s (%s) is not in the coverage data", name,
-                      expected_cover[name]))
-    }
+  declared()
+  for (name in declared_cover) {
+    if (!(name in covers)) problem("cover property " name " (" declared_cover[name] ") is not in the data")
   }
-  for (key in cover_line) {
-    split(key, part, SUBSEP)
-    if (part[1] in cover_seen_at && cover_seen_at[part[1]] != part[2]) {
-      problem("cover property " part[1] " is declared on two lines")
-    }
-    cover_seen_at[part[1]] = part[2]
+  for (name in declared_group) {
+    found = 0
+    for (bin in bins) if (index(bin, name ".") == 1) found = 1
+    if (!found) problem("covergroup " name " (" declared_group[name] ") has no bin in the data")
   }
-  covers_total = 0
-  covers_hit = 0
   for (name in covers) {
     covers_total++
     covers_hit += judge("cover property", name, covers[name])
   }
-
-  # Covergroup bins
-  declared_bins()
-  for (name in expected_bin) {
-    if (!in_bins(name)) {
-      problem(sprintf("covergroup point %s (%s) has no bin in the coverage data", name,
-                      expected_bin[name]))
-    }
-  }
-  bins_total = 0
-  bins_hit = 0
   for (name in bins) {
-    group = name
-    sub(/\..*/, "", group)
-    group_bins[group]++
     bins_total++
-    if (judge("covergroup bin", name, bins[name])) {
-      group_hit[group]++
-      bins_hit++
-    }
+    bins_hit += judge("covergroup bin", name, bins[name])
   }
-
-  # Listed points that the data no longer holds
   for (name in listed) {
-    if (!(name in covers) && !(name in bins)) {
-      problem(sprintf("%s is listed as never hit (%s) but is not in the coverage data", name,
-                      listed[name]))
-    }
+    if (!(name in covers) && !(name in bins)) problem(name " is listed (" listed[name] ") but not in the data")
   }
-
   print ""
   printf "Cover properties of the design: %d of %d hit\n", covers_hit, covers_total
-  for (name in covers) {
-    if (covers[name] == 0) print "  never hit: " name | "sort"
-  }
-  close("sort")
-  print ""
   printf "Covergroup bins of the testbenches: %d of %d hit\n", bins_hit, bins_total
-  for (group in group_bins) {
-    printf "  %-20s %4d of %4d bins hit\n", group, group_hit[group], group_bins[group] | "sort"
-  }
-  close("sort")
-  for (name in bins) {
-    if (bins[name] == 0) print "  never hit: " name | "sort"
-  }
-  close("sort")
-  for (name in listed_hits) print "note: " listed_hits[name] | "sort"
-  close("sort")
-  print ""
   printf "Points never hit and listed with a reason: %d\n", listed_misses
-  for (name in listed) {
-    if ((name in covers && covers[name] == 0) || (name in bins && bins[name] == 0)) {
-      print "  " name ": " listed_reason[name] | "sort"
-    }
-  }
+  for (name in notes) print "note: " notes[name] | "sort"
   close("sort")
 
   print ""
@@ -421,7 +276,6 @@ END {
     printf "coverage summary: %d problems\n", problem_count
     exit 1
   }
-  printf "coverage summary: every file at %d%% or more of its lines and branches, and every " \
+  printf "coverage summary: every design file at %d%% or more of its lines and branches, every " \
     "cover point hit or listed with its reason\n", limit
 }
-

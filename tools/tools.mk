@@ -43,14 +43,19 @@ sim_run_poppy = $(POPPY) sim --threads 1 --seed $(SEED) --two-state=random:$(SEE
 sim_fail_re_poppy := ^(ERROR|FATAL):
 
 VERILATOR_BUILD_JOBS ?= $(TOOL_THREADS)
-VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user $(COVERAGE_EXCLUSIONS)
+# Group the C++ of a coverage build into more pieces than build jobs. Verilator groups it into as
+# many pieces as jobs by default, and one large piece then kept one core busy long after the other
+# had finished (tb_lane built in 119 s instead of 169 s with eight pieces on two cores).
+VERILATOR_COVERAGE_GROUPS ?= $$(( $(VERILATOR_BUILD_JOBS) * 4 ))
+VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user --output-groups \
+  $(VERILATOR_COVERAGE_GROUPS) $(COVERAGE_EXCLUSIONS)
 # Compile the generated C++ at -O1, not the default -Os. The top-level testbench's model is about
 # 170 MB of C++ with coverage, which takes over 20 CPU minutes at -Os.
 VERILATOR_CXX_OPT ?= -O1
 sim_build_verilator = $(VERILATOR) --binary --timing --assert --x-initial unique \
   --x-assign unique -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VERILATOR_BUILD_JOBS) \
   -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT)' \
-  $(if $(COVERAGE),$(VERILATOR_COVERAGE_FLAGS)) --Mdir $(2) -o simv --top-module $(1) \
+  $(if $(COVERAGE),$(VERILATOR_COVERAGE_FLAGS) $(COVERAGE_CONFIG_$(1))) --Mdir $(2) -o simv --top-module $(1) \
   $(DESIGN_SOURCES) -f $(3)
 sim_run_verilator = $(2)/simv +verilator+rand+reset+2 +verilator+seed+$(SEED) \
   $(if $(COVERAGE),+verilator+coverage+file+$(5)) $(4)
@@ -61,20 +66,29 @@ sim_fail_re_verilator := %(Error|Fatal)
 coverage_report_cmd = $(VERILATOR_COVERAGE) --annotate $(1) --annotate-all --annotate-min 1 \
   --write $(2) --write-info $(3) $(4)
 
-# Coverage summary of the design and its cover points, read from the merged data
-# Arguments: merged data file, exclusion file, design sources, lowest percentage per file, list
-# of points left unhit, testbench files that declare covergroups.
-# verilator_coverage prints one figure over all files and kinds. Its info file makes a branch of
-# every point on a line that holds more than one, blocks included, and none of a case arm alone
-# on its line, so the points are counted here. A point is keyed by file, line, column and kind,
-# which merges the instances and parameter sets of a module. Points of kind "block" are
-# statement blocks. Every other kind (if, else, elsif, case, cond_then, cond_else) is one arm
-# of a decision, whether Verilator types it "line" or "branch". A line is covered when a point
-# whose span holds it was hit. Cover properties are the points of kind "user", named by module
-# and label, and covergroup bins are the points of kind "covergroup", named by group, coverpoint
-# or cross and bin. Ignore and illegal bins carry a bin type and are not counted.
-coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -v exclusion_file=$(2) \
-  -v unhit_file=$(5) -v benches='$(6)' -f tools/coverage_summary.awk $(2) $(5) $(1)
+# Per-file and total line and branch figures of the design files
+# Arguments: info file, design info file, list file, totals file, design files.
+# The extract names every design file, and one without points (a package, the top level) leaves
+# its name unused, which lcov takes as an error. That error is ignored, because the summary checks
+# each design file against the list itself and fails on one that should have points.
+LCOV ?= lcov
+LCOV_FLAGS = --rc branch_coverage=1
+coverage_lcov_cmd = $(LCOV) $(LCOV_FLAGS) --ignore-errors unused --extract $(1) $(5) \
+  --output-file $(2) > $(2).log 2>&1 \
+  && $(LCOV) $(LCOV_FLAGS) --list-full-path --list $(2) > $(3) 2>&1 \
+  && $(LCOV) $(LCOV_FLAGS) --summary $(2) > $(4) 2>&1
+
+# Check of the figures and of every cover point
+# Arguments: merged data file, exclusion file, design files, lowest percentage per file, list of
+# points left unhit, testbench files that declare covergroups, list file, totals file, design
+# files that may have no points.
+# The cover properties and covergroup bins are read from the merged data, where a cover property
+# is a point of type "user" named by its module and label, and a bin a point of type "covergroup"
+# named by group, coverpoint or cross and bin. Ignore and illegal bins carry a bin type and are
+# not counted.
+coverage_summary_cmd = awk -v limit=$(4) -v sources='$(3)' -v pointless='$(9)' \
+  -v exclusion_file=$(2) -v unhit_file=$(5) -v benches='$(6)' -v list_file=$(7) \
+  -v total_file=$(8) -f tools/coverage_summary.awk $(2) $(5) $(7) $(8) $(1)
 
 # Check that every excluded range of design lines still starts, and ends, on the line its
 # fragment names. Argument: exclusion file.
@@ -82,7 +96,7 @@ coverage_exclusions_cmd = awk -v mode=exclusions -v exclusion_file=$(1) \
   -f tools/coverage_summary.awk $(1)
 
 # Versions, as the tools print them
-VERSION_TOOLS = $(POPPY) $(GATESYN) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT)
+VERSION_TOOLS = $(POPPY) $(GATESYN) $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT) $(LCOV)
 version_cmd = status=0; for tool in $(VERSION_TOOLS); do \
   if command -v $$tool > /dev/null; then printf '%s: ' $$tool; $$tool --version 2>&1 | head -n 1; \
   else echo "$$tool: not found"; status=1; fi; done; exit $$status
