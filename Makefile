@@ -225,6 +225,14 @@ COVERAGE_UNHIT := dv/coverage_unhit.txt
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? 3 : $(JOBS) )))
 RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
 COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
+# The BMU's lines and branches are measured in tb_bmu alone. Its instances in tb_top and tb_lane
+# are built without coverage points, because their counters made these two builds take most of
+# the time of make coverage.
+COVERAGE_CONFIG_tb_top := dv/coverage_bmu_off.vlt
+COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
+# Design files that carry no points: the packages, the top level, which only connects its units,
+# and the RAM wrapper, whose every instance is a macro model
+COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/bhr_ddnp.sv rtl/lib/bhr_ram_1r1w.sv
 
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
@@ -237,9 +245,13 @@ coverage:
 	$(call coverage_report_cmd,$(COVERAGE_DIR)/annotated,$(COVERAGE_DIR)/merged.dat,$(strip \
 	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) > $(COVERAGE_DIR)/annotate.log 2>&1 || { \
 	  cat $(COVERAGE_DIR)/annotate.log; echo "verilator_coverage failed"; exit 1; }; \
+	$(call coverage_lcov_cmd,$(COVERAGE_DIR)/coverage.info,$(COVERAGE_DIR)/design.info,$(strip \
+	  $(COVERAGE_DIR)/lcov_list.txt),$(COVERAGE_DIR)/lcov_summary.txt,$(RTL_SOURCES)) || { \
+	  cat $(COVERAGE_DIR)/design.info.log $(COVERAGE_DIR)/lcov_*.txt; echo "lcov failed"; exit 1; }; \
 	set -o pipefail; $(call coverage_summary_cmd,$(COVERAGE_DIR)/merged.dat,$(strip \
 	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT),$(COVERAGE_UNHIT),$(strip \
-	  $(COVERAGE_BENCHES))) | tee $(COVERAGE_DIR)/summary.txt || status=1; \
+	  $(COVERAGE_BENCHES)),$(COVERAGE_DIR)/lcov_list.txt,$(COVERAGE_DIR)/lcov_summary.txt,$(strip \
+	  $(COVERAGE_NO_POINTS))) | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
