@@ -56,7 +56,8 @@ TESTS += \
 # Tests added by the mutation probe
 TESTS += \
   reset_pass_reads:tb_top:+TEST=reset_pass_reads,+SEED=61 \
-  init_partial_discard:tb_top:+TEST=init_partial_discard,+SEED=62
+  init_partial_discard:tb_top:+TEST=init_partial_discard,+SEED=62 \
+  snapshot_reuse:tb_top:+TEST=snapshot_reuse,+SEED=63
 
 # All-features regression
 TESTS += \

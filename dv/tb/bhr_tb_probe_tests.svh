@@ -129,6 +129,59 @@ class bhr_test_init_partial_discard extends bhr_adapt_test;
   endtask
 endclass
 
+// A sector of one and a bit windows from idle, a short sector, then one of the same parity
+// Both lanes then start the last two slots of the first sector together, so the third sector's
+// first beat waits for the snapshot to retire rather than for the ring. The controls and the bank
+// change while the first sector runs, so a snapshot taken early shows in its last LLRs.
+class bhr_test_snapshot_reuse extends bhr_test;
+  localparam int Rounds = 16;
+
+  virtual function void configure();
+    max_cycles = 300000;
+  endfunction
+
+  virtual task body();
+    int scales[2][2] = '{'{512, 24}, '{1536, 96}};
+    int changed = 0;
+    wait_init_done();
+    program_realistic_bank(1);
+    set_controls(0, scales[0][0], scales[0][1]);
+
+    for (int round = 0; round < Rounds; round++) begin
+      int length = WIN_BEATS + 1 + 3 * (round % 4);
+      bhr_sector leading = env.fixed_sector(length);
+      bhr_sector between = env.fixed_sector(1 + (round / 4) % 2);
+      bhr_sector following = env.fixed_sector(2 * WIN_BEATS);
+      int beats_before;
+      longint written;
+
+      // Stage a new bank in the shadow copy and let both lanes run idle
+      program_realistic_bank(0);
+      env.wait_cycles(4 * bhr_pkg::SLOT_CYCLES);
+      $display("[%0d] round %0d: %0d beats, %0d beats, then sector %0d", env.cycle, round, length,
+               between.fixed_beats, following.id);
+
+      // Change the controls and commit once the leading sector has its snapshot
+      beats_before = env.scoreboard.beats_in;
+      send(leading);
+      send(between);
+      send(following);
+      while (env.scoreboard.beats_in == beats_before) @(negedge vif.clk_i);
+      set_controls(round % 2, scales[(round+1)%2][0], scales[(round+1)%2][1]);
+      reg_write(REG_CMD, 32'h2);
+      written = env.cycle;
+      wait_source_idle();
+      wait_outputs();
+
+      // Count the rounds in which the following sector started after the changes
+      if (env.scoreboard.sector_first_in.exists(following.id)) begin
+        if (env.scoreboard.sector_first_in[following.id] > written) changed++;
+      end
+    end
+    require(changed == Rounds, "controls and bank changed before every following sector");
+  endtask
+endclass
+
 function automatic bhr_test create_probe_test(string name);
   case (name)
     "reset_pass_reads": begin
@@ -137,6 +190,10 @@ function automatic bhr_test create_probe_test(string name);
     end
     "init_partial_discard": begin
       bhr_test_init_partial_discard test = new();
+      return test;
+    end
+    "snapshot_reuse": begin
+      bhr_test_snapshot_reuse test = new();
       return test;
     end
     default: return null;
