@@ -37,6 +37,9 @@ UNITS = [
     ("bhr_merge", ["bhr_merge"], ["formal_merge"]),
     ("bhr_ingress_sched", ["bhr_ingress_sched"], []),
     ("bhr_csr_stats", ["bhr_csr_stats"], ["csr_counters", "csr_apb", "csr_quality", "csr_map"]),
+    ("bhr_bmu", ["bhr_bmu", "bhr_bmu_pattern"], ["bmu_random", "bmu_corners", "bmu_parity"]),
+    ("bhr_lane", ["bhr_lane", "bhr_lane_acs", "bhr_lane_llr"],
+     ["lane_random", "lane_random_odd", "lane_back_to_back", "lane_corners", "lane_reset"]),
 ]
 
 # Top-level tests tried first for each unit, ahead of the order learned from earlier kills
@@ -46,8 +49,11 @@ FIRST = {
     "bhr_coef": ["bank_commands", "status_queue", "adapt_training_basic", "reset_pass_reads",
                  "init_partial_discard", "bank_field_after_discard", "bank_readback_after_reset"],
     "bhr_merge": ["smoke", "stall_out_of_order", "stall_phases"],
-    "bhr_ingress_sched": ["smoke", "sector_lengths", "stall_out_of_order", "throughput"],
+    "bhr_ingress_sched": ["smoke", "sector_lengths", "stall_out_of_order", "throughput",
+                          "snapshot_reuse"],
     "bhr_csr_stats": ["stats_random", "hazard_single_pattern", "error_clear_meeting"],
+    "bhr_bmu": ["smoke", "apriori_extremes", "erasure_bursts"],
+    "bhr_lane": ["smoke", "sector_lengths", "stall_out_of_order"],
 }
 
 # Lines that only carry payload (samples, bank values, LLRs) are left to the datapath mutants
