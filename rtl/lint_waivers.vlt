@@ -12,3 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bhr_jeq_pkg.sv"
 
 // A wrapper small enough for registers does not use the macro's address width.
 lint_off -rule UNUSEDPARAM -file "*rtl/lib/bhr_ram_1r1w.sv" -match "*MacroAddrWidth*"
+
+// The linter inlines the pattern unit into the BMU in some builds of the whole design, and then
+// takes the compress functions of the two modules for declarations in nested scopes.
+lint_off -rule VARHIDDEN -file "*rtl/bhr_bmu_pattern.sv" -match "*compress*"
