@@ -52,18 +52,18 @@ Parameters
    * - SNR
      - 20 dB, the saturation level over the electronic noise RMS of each reader
    * - ADC gain
-     - 36 LSB per saturation level
+     - 64 LSB per saturation level
    * - Programmed ratio
      - 1.067
 
-The ADC gain is set so that the joint MMSE equalizer for the ``[16, 32, 16]`` target has reader 1's largest tap at 1.0, the reset value of the held tap, and the readers' full swing stays near 40 LSB.
+The ADC gain is the one an AGC would set for the reset taps: one reader with its main tap at 1.0 and the others at 0 gives about the amplitude of the ``[16, 32, 16]`` target, whose long runs sit at 64 LSB. Noise and interference then stay well inside the 8-bit range.
 
 The readers' geometry follows the TDMR heads in drives, which stack two read elements down the track and get their cross-track separation from the skew of the rotary actuator (*Two-dimensional magnetic recording*, Wikipedia, section Overview). The separation of 0.4 track pitch is that of a zone well away from the middle of the stroke. Placing a reader towards an adjacent track, with the other on the far side, gives the joint equalizer a second look at the main track with different interference, as in Nakamura et al., *Evaluation of Multiple Reader Location for TDMR R/W Channel*, IEEE Transactions on Magnetics (abstract). The cross-track model, a reader sensitivity integrated over finite written tracks with interference from the neighbours, is that of Jin and Bertram, *A Simple Model for Optimal Read Width Due to Finite Write Width and Offtrack Interference*, IEEE Transactions on Magnetics 44(11), 2008 (abstract). The numbers themselves are chosen within those descriptions, not copied from one measured head.
 
 Operating point
 ---------------
 
-The raw bit-error rate is that of hard decisions of a four-state Viterbi with the ``[16, 32, 16]`` target, on the output of the joint MMSE equalizer (ten taps per reader) at the written bits' centres. At an SNR of 20 dB it is near 10^-2, with an output SNR of the joint equalizer near 12.4 dB and of the better single reader near 10.0 dB. The study prints both for every run.
+The raw bit-error rate is that of hard decisions of the tentative Viterbi (four states, ``[16, 32, 16]`` target, decisions 16 to 19 symbols deep) on the output of the joint MMSE equalizer at the written bits' centres. The equalizer has ten taps per reader with reader 1's tap 4 held at 1.0, as the block's LMS has it. At an SNR of 20 dB the rate is 1.1 x 10^-2, and the output SNR (ideal values over error power) is 11.7 dB jointly and 10.0 dB for either reader alone. The study prints these figures on every run.
 
 Sector format
 -------------

@@ -1,43 +1,65 @@
 Equalizer loop study
 ====================
 
-The loop gains of bhr_jeq come from a group-by-group model of the timing loop, interpolator, joint FIR, tentative Viterbi and LMS in ``dv/jeq/py/model.py``, run on the two-reader channel of :doc:`channel`. The model follows the *Arithmetic* section of :doc:`interface` step by step, with the delays D = 24, D_acq = 14 and D_lms = 20, and runs either in double precision or in the fixed point of that section. Every figure on this page is from the double-precision model at the channel's operating point (SNR 20 dB, raw bit-error rate near 10^-2) unless it says otherwise. You run the study with ``make jeq-study``, which writes its log and ``study.json`` under ``build/jeq/study``.
+The loop gains, the LMS step and the checks of the fixed-point widths of bhr_jeq come from a group-by-group model of the timing loop, interpolator, joint FIR, tentative Viterbi and LMS in ``dv/jeq/py/model.py``, run on the two-reader channel of :doc:`channel`. The model follows the *Arithmetic* section of :doc:`interface` step by step, with D = 24, D_acq = 14 and D_lms = 20, in double precision or in the fixed point of that section. Every figure on this page is from the double-precision model at the channel's operating point (SNR 20 dB, raw bit-error rate 1.1 x 10^-2) with the ``[16, 32, 16]`` target, unless it says otherwise.
 
-Chosen gains
-------------
+You run the study with ``make jeq-study``. It takes about two and a half minutes on two cores, with 20 sectors a point for acquisition and 8 sectors for tracking, and writes ``study.json`` under ``build/jeq/study``. ``make jeq-study-full`` runs the counts given on this page (40 sectors a point, 40 tracking sectors, two tracks of 20 sectors, four LMS runs) and the gain sweeps, in about half an hour. ``JEQ_STUDY_ARGS=--design late-cycle`` runs the LMS, tracking and fixed-point stages with the changes proposed below. The study exits with an error while any target is missed, and lists each one.
+
+Chosen settings
+---------------
 
 .. list-table::
    :header-rows: 1
 
    * - Field
      - Value
-     - Loop gain per group
-   * - ``KP_ACQ``
-     - 4
-     - proportional step of about 1/17 of the phase error
-   * - ``KI_ACQ``
-     - 4
-     - integral step of about 1/1100 of the phase error
-   * - ``KP_TRK``
+     - Meaning
+   * - ``LOOP_GAIN.KP_ACQ``
      - 5
-     - proportional step of about 1/35 of the phase error
-   * - ``KI_TRK``
+     - acquisition proportional step, about 1/35 of the phase error a group
+   * - ``LOOP_GAIN.KI_ACQ``
+     - 4
+     - acquisition integral step, about 1/1100 of the phase error a group
+   * - ``LOOP_GAIN.KP_TRK``
+     - 5
+     - tracking proportional step, about 1/35 of the phase error a group
+   * - ``LOOP_GAIN.KI_TRK``
      - 6
-     - integral step of about 1/4500 of the phase error
+     - tracking integral step, about 1/4500 of the phase error a group
+   * - ``LMS.MU``
+     - 8
+     - LMS step 2^-20
+   * - ``SYNC_CTRL.TOL``
+     - 2
+     - bit differences allowed in the 16-bit mark
+   * - ``LOOP_LEN.ACQ_GROUPS``
+     - 64
+     - the 256-bit preamble in groups
 
-``LOOP_GAIN`` with these fields reads 0x0605_0404. The gain per group is the fraction of a steady phase error that one group's error corrects, taken from the slope of the phase detector on the preamble (about 7,000 units of E per 0.1 T with the ``[16, 32, 16]`` target and MMSE taps).
+``LOOP_GAIN`` with these fields reads 0x0605_0405. The step per group is the fraction of a steady phase error that one group's error corrects, from the slope of the phase detector on the preamble, about 7,000 units of E per 0.1 T with the MMSE taps.
+
+With D_acq = 14, a proportional step above about 1/28 a group rings, and with D = 24 the tracking loop slips with ``KI_TRK`` of 4 or less. Within the stable range the acquisition figure without frequency offset varies by less than 1% for ``KP_ACQ`` 5 to 7 and ``KI_ACQ`` 4 to 8, and no setting helps with a frequency offset (see `Acquisition`_).
 
 How the study measures
 ----------------------
 
-Each point runs a set of sectors with a random initial phase, uniform over one symbol period, and the given frequency offset from the programmed ratio 1.067, half of them with each sign. The loop starts from the programmed ratio, so no frequency is carried. The taps are the joint MMSE equalizer for the target (see `Equalizer references`_), written to the tap registers before the sector, with ``MAIN`` at that equalizer's largest tap of reader 1, because the held tap keeps whatever value it starts with.
+Each acquisition point runs sectors with a random initial phase, uniform over one symbol period, and the given frequency offset from the programmed ratio of 1.067, half of them with each sign. The loop starts from the programmed ratio. The taps are the joint MMSE equalizer for the target, written before the sector with ``MAIN`` at its largest tap of reader 1, because the held tap keeps the value it starts with (see `Equalizer references`_).
 
-The timing error of a symbol is the distance, in symbol periods, from the instant the NCO placed to the centre of the nearest written bit, less the loop's resting phase. The resting phase is the mean timing error of the acquisition loop on a 2,048-bit preamble without frequency offset (+0.008 T, +0.087 T and -0.025 T for the three targets). The acquisition figure is the RMS of the timing error over the 64 symbols that end the 256-bit preamble, pooled over the sectors of the point. ``ACQ_GROUPS`` is 64, the preamble length in groups.
+The timing error of a symbol is the distance, in symbol periods, from the instant the NCO placed to the centre of the nearest written bit, less the loop's resting phase. The resting phase is the mean timing error of the acquisition loop on a 2,048-bit preamble without frequency offset, +0.007 T, +0.005 T and +0.006 T for the three targets. The acquisition figure is the RMS of the timing error over the 64 symbols that end the 256-bit preamble, pooled over the sectors of the point.
 
-Zero-phase start
-----------------
+The output SNR is the power of the ideal values of the written bits over the power of y less those values, over the delivered data symbols. A cycle slip is a change in the written bit that the placed symbols land on, counted from the first tracking group. A sector delivers shifted data when its data symbols fit the written bits best at an offset other than 0.
 
-The zero-phase start of the specification sums groups 0 to 3. In those groups the FIR still holds the zeros that precede the sector, and the interpolator reads zeros before the first sample, so the estimate is pulled towards the start-up transient. Without noise, jitter or interference the instants after the jump are early by up to the figures below, depending on the initial phase. Summing groups 4 to 7 instead, with the jump before group 28, removes the bias (what remains is the 1/64 T step of the jump).
+Equalizer references
+--------------------
+
+The MMSE equalizers are least-squares solutions over 30,000 bits sampled at the written bits' centres, ten taps per reader. With reader 1's tap 4 held at 1.0, as the reset taps have it, the joint equalizer reaches 11.72 dB, reader 1 alone 9.98 dB and reader 2 alone 9.93 dB. Without the held tap the joint equalizer reaches 12.45 dB, with its largest tap of reader 1 at 0.56, so the reset value of the held tap costs 0.7 dB. For the targets ``[16, 19, 6]`` and ``[16, 14, 5]`` the held tap at 1.0 costs 3.0 dB and 3.2 dB (12.04 dB and 11.23 dB without it), so for those targets you write the held tap near 0.3 before the first sector.
+
+Findings that need a change of the specification
+------------------------------------------------
+
+Three findings limit acquisition more than the gains do.
+
+The zero-phase start sums groups 0 to 3, when the FIR still holds the zeros before the sector and the interpolator reads zeros before the first sample. Without noise, jitter or interference, the instants after the jump are early by the amounts below, depending on the initial phase. Summing groups 4 to 7, with the jump before group 28, removes the bias (what remains is the 1/64 T step of the jump). This keeps the budget of 20 cycles from the placement of the last summed group to the jump, and moves the first acquisition error to group 28.
 
 .. list-table::
    :header-rows: 1
@@ -55,56 +77,199 @@ The zero-phase start of the specification sums groups 0 to 3. In those groups th
      - -0.05 T to -0.18 T
      - +0.02 T to -0.02 T
 
-The figures below are given for both. The later window needs Z = 4, the first summed group at 4 and G_zps = 28, which keeps the budget of 20 cycles from the placement of the last summed group to the jump.
+The preamble table breaks down for the asymmetric targets. Their small preamble values (9 for ``[16, 19, 6]`` and 3 for ``[16, 14, 5]``, in sample units) lie below the noise of y (about 10), so the signs that index the table are often wrong. The wrong entries bias the phase error, and on a long preamble the acquisition loop never rests: its phase turns through whole symbol periods. With ``[16, 32, 16]`` the values are 32 and the table works. Taking the decisions from the preamble's own four-symbol cycle instead, aligned to the fit of the last four groups' y with the four rotations of the target's preamble values, locks all three targets (resting phases within 0.01 T from sector to sector).
+
+A frequency offset cannot be acquired within the preamble. A 0.2% offset moves the instants by 0.0085 T a group. The errors of groups 24 (or 28) onward reach the NCO 14 groups later, so by the measured window, groups 48 to 63, the loop has acted on the errors of only 10 to 25 groups. A proportional-integral loop with 14 groups of delay stays stable only with a proportional step below about 1/28 and an integral step below about 1/800 a group, and needs well over 100 groups to remove a frequency error. The zero-phase start sets the phase only, and its estimate over 16 symbols has a noise of about 5% of a symbol period by itself. A frequency estimate from two zero-phase windows 16 groups apart was tried: it made the figure for ``[16, 32, 16]`` independent of the offset but left it near 10%, because the difference of two such estimates is too noisy. Meeting the target at 0.2% needs a longer preamble or a programmed ratio within about 0.02% of the truth.
 
 Acquisition
 -----------
 
-RMS timing error over the last 64 preamble symbols, 40 sectors a point, with the chosen acquisition gains. The target is 4%.
+RMS timing error over the last 64 preamble symbols, 40 sectors a point, with the chosen gains. The target is 4%. *Specified* is the interface as written. *Late start* sums groups 4 to 7 for the zero-phase start. *Late start and cycle* also takes the acquisition decisions from the preamble cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Offset
-     - Specified start
-     - Start from groups 4 to 7
+     - Specified
+     - Late start
+     - Late start and cycle
    * - [16, 32, 16]
      - 0
-     - 6.6%
-     - 2.8%
+     - 9.2%
+     - 2.9%
+     - 3.9%
    * - [16, 32, 16]
      - ±0.1%
-     - 14.6%
-     - 14.1%
+     - 18.6%
+     - 16.9%
+     - 17.3%
    * - [16, 32, 16]
      - ±0.2%
-     - 31.2%
-     - 30.6%
+     - 35.2%
+     - 35.5%
+     - 35.1%
    * - [16, 19, 6]
      - 0
-     - 13.5%
-     - 6.7%
+     - 10.9%
+     - 4.3%
+     - 3.7%
+   * - [16, 19, 6]
+     - ±0.1%
+     - 22.7%
+     - 20.8%
+     - 18.9%
    * - [16, 19, 6]
      - ±0.2%
-     - 39.6%
-     - 41.2%
+     - 39.8%
+     - 40.2%
+     - 38.5%
    * - [16, 14, 5]
      - 0
      - 15.2%
-     - 9.7%
+     - 5.3%
+     - 3.8%
+   * - [16, 14, 5]
+     - ±0.1%
+     - 25.1%
+     - 21.8%
+     - 19.6%
    * - [16, 14, 5]
      - ±0.2%
-     - 38.4%
-     - 38.3%
+     - 38.8%
+     - 41.3%
+     - 39.9%
 
-The acquisition target is not met. With no frequency offset and the later zero-phase start, the ``[16, 32, 16]`` target meets it (2.8%), and the two asymmetric targets miss it. With a frequency offset of 0.1% or more no gain setting meets it. A sweep of ``KP_ACQ`` from 2 to 8 and ``KI_ACQ`` from 0 to 8 on ``[16, 32, 16]`` found no better point at ±0.2% than 15% (later start, ``KP_ACQ`` 2, ``KI_ACQ`` 8), and that setting gives 10% without offset.
+The acquisition target is not met by the specified design at any point. With both changes it is met for all three targets without frequency offset (pooled), although 30% to 35% of single sectors still exceed 4% and the worst reaches 7.6% to 9.1%. With a frequency offset of 0.1% or more it is missed by every design and every gain setting swept (``KP_ACQ`` 2 to 8, ``KI_ACQ`` 0 to 8), the best being 11% at ±0.1% and 20% at ±0.2% (``KP_ACQ`` 3, ``KI_ACQ`` 1 or 2), which give 7% to 12% without offset.
 
-The cause is the loop delay, not the gains. A 0.2% offset moves the instants by 0.0085 T a group. The errors of groups 24 (or 28) onward reach the NCO 14 groups later, so by the measured window, groups 48 to 63, the loop has acted on errors of at most 10 to 25 groups. A proportional-integral loop with 14 groups of delay stays stable only with a proportional gain below about 1/28 a group and an integral gain below about 1/800 a group, and such a loop needs well over 100 groups to remove a frequency error. The zero-phase start sets the phase only, and its estimate over 16 symbols has a noise of about 5% of a symbol period by itself at this signal-to-noise ratio.
+Sync mark
+---------
 
-The target can be met only by a change outside the loop gains, such as a frequency estimate from two zero-phase windows some 20 groups apart, a longer preamble, or counting on the frequency carried from the previous sector, which the specification keeps after every sector that found its mark.
+The mark is searched with the Viterbi's decisions at the start of tracking, when the loop may still be off by a fair fraction of a symbol. In a separate run of 40 sectors with offsets up to ±0.2%, the specified design and the earlier acquisition gains of 4 and 4:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Taps
+     - ``TOL`` 1
+     - ``TOL`` 2
+     - ``TOL`` 3
+   * - joint MMSE
+     - 36 found
+     - 40 found
+     - 40 found
+   * - reset taps
+     - 13 found
+     - 26 found
+     - 33 found
+
+With the reset taps the raw decisions are poor, and a mark found with ``TOL`` 2 or 3 can also be the wrong one: one of four LMS runs below delivered its first sector two symbols off. The first sector after reset is therefore best read with trained taps written through ``TAP``, or accepted as a training sector.
 
 Tracking
 --------
 
-With the chosen gains a sector tracks without a cycle slip once acquisition has left the loop within about a quarter of a symbol period. Over sectors of 8,192 data bits with frozen MMSE taps the RMS timing error in tracking is 2% to 3% without frequency offset and 6% to 10% at +0.2%, where the frequency is still being pulled in. At -0.2% the acquisition leaves a phase error near 0.3 T, the preamble-table decisions stop giving a correction, and the sync mark is missed. ``KP_TRK`` 6 or more with ``KI_TRK`` at most 4 is unstable with D = 24 (cycle slips within the first thousand groups).
+40 sectors of 40,960 bits with the specified design, MMSE taps at the start and the LMS running, each from the programmed ratio with a random offset within ±0.2%:
+
+* 33 sectors tracked without a cycle slip, with output SNR 11.4 dB to 11.6 dB and an RMS timing error of 1.9% to 15% around the preamble's resting phase. The spread within a sector is 1.7% to 7%, and the rest is a steady offset on which the loop and the LMS settle together.
+* 2 sectors missed the sync mark, and 5 slipped or delivered data shifted by one or two symbols. All seven had an offset of 0.098% or more and left acquisition with a timing error near 0.3 T or more. Near half a symbol the loop and the LMS can settle on an equilibrium in which the FIR makes up the timing, and the data then move by a symbol against the sync position.
+
+On two tracks of 20 sectors each at +0.2% and -0.2%, with the frequency and taps carried from sector to sector, 35 of the 40 sectors tracked without a slip. The first sector of each track failed (nothing carried yet), and 3 later sectors failed (one missed mark, two slips) although the frequency was carried, because the specified zero-phase start left them too far off. The target of no cycle slip in 40 sectors is therefore not met by the specified design.
+
+LMS
+---
+
+From the reset taps (reader 1's tap 4 at 1.0, all others 0), with ``MU`` 8, four runs of two sectors each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - First eighth of sector 1
+     - Rest of sector 1
+     - Sector 2
+   * - 1
+     - 8.9 dB
+     - 10.8 dB to 11.6 dB
+     - 11.2 dB to 11.9 dB
+   * - 2
+     - 10.2 dB
+     - 11.4 dB to 11.8 dB
+     - 11.3 dB to 11.9 dB
+   * - 3
+     - 9.9 dB
+     - 11.3 dB to 11.6 dB
+     - 11.3 dB to 11.8 dB
+   * - 4
+     - data two symbols off
+     -
+     - 11.1 dB to 11.7 dB
+
+Over the second sector the output SNR is 11.54 dB against 11.72 dB for the MMSE equalizer with the same held tap, 0.18 dB short, which meets the target of 0.5 dB within two sectors. The LMS converges within about 15,000 symbols. ``MU`` 10 converges in about twice as long with the same final figure.
+
+Joint gain
+----------
+
+After convergence from the reset taps, the joint equalizer gives 11.54 dB and reader 1 alone (reader 2's taps held at 0) gives 9.85 dB, a joint gain of 1.69 dB against the target of 1.5 dB. The MMSE equalizers give 1.74 dB with the held tap and 2.47 dB without it.
+
+Fixed point
+-----------
+
+On the same two sectors the fixed-point model delivers 11.54 dB and 11.56 dB where the double-precision model delivers 11.54 dB and 11.57 dB, a loss of at most 0.01 dB against the 0.3 dB allowed. The double-precision model quantizes only the interpolator phase to 1/64 sample and the period to the NCO's resolution, as the design does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Width in the package
+     - Peak in operation
+     - Verdict
+   * - interpolator coefficient
+     - 10 bits, 8 fraction
+     - 256, absolute row sum 424
+     - enough; the rounding adds under 0.2 LSB RMS to u
+   * - u
+     - 12 bits, 2 fraction
+     - 329 (82 LSB)
+     - enough; an 8-bit input can reach 848
+   * - FIR coefficient
+     - 10 bits, 8 fraction
+     - 1.0 (held tap)
+     - enough; the MMSE taps stay within ±1.0
+   * - tap register
+     - 20 bits, 18 fraction
+     - 262,144 (held tap)
+     - enough; ``MU`` 8 moves a tap by at least 1 LSB for a gradient of 128
+   * - FIR sum before the shift
+     - unit's own
+     - 101,691
+     - 18 bits in operation; 20 taps of ±512 on u of ±2048 need 26 bits
+   * - y
+     - 16 bits, 4 fraction
+     - 1,589 (99 LSB)
+     - enough
+   * - E
+     - 25 bits
+     - 28,992
+     - enough in operation, but |y'| up to 8,192 and ideal values up to 384 can reach 25.2 million, which needs 26 bits
+   * - e
+     - 12 bits, 4 fraction
+     - 833 (52 LSB)
+     - enough
+   * - LMS gradient
+     - unit's own
+     - 352,451
+     - 20 bits in operation; four products of 12-bit e and u need 26 bits
+   * - period
+     - 16 fraction bits (f >> 8)
+     - 
+     - enough; the step of 15 ppm leaves a phase wander below 0.01 T
+   * - frequency term
+     - 23 bits, 24 fraction
+     - 
+     - enough
+   * - interpolator phase
+     - 6 bits
+     - 
+     - enough; the truncation places the instants 1/128 sample early on average, which the loop absorbs
+
+The one width that can overflow is the phase error sum E: with a saturated y and the largest target it needs 26 bits, so either widen ``PD_W`` to 26 or saturate E.

@@ -55,8 +55,8 @@ class LoopConfig:
     zps_first: int = 0
     zps_apply: int = ZPS_APPLY
 
-    # Study only: a second zero-phase window from this group sets the frequency too (0 is off)
-    zps_second: int = 0
+    # Study only: acquisition decisions follow the preamble's own cycle instead of the sign table
+    cycle: bool = False
 
     r1_delay: int = 0
     r2_delay: int = 0
@@ -303,8 +303,6 @@ class Loop:
         d_all = {}
         zps_x = 0
         zps_y = 0
-        second_x = 0.0
-        second_y = 0.0
         jump = 0
         t = 0 if fixed else 0.0
         sync = -1
@@ -340,11 +338,7 @@ class Loop:
             if advance < ADVANCE_MIN or advance > ADVANCE_MAX:
                 trace.clamp = True
             advance = min(max(advance, ADVANCE_MIN), ADVANCE_MAX)
-            if m == c.zps_apply - 1 and c.zps and c.zps_second:
-                jump = self.two_window_jump(zps_x, zps_y, second_x, second_y, period)
-                trace.jump = jump / period
-                advance += jump
-            elif m == c.zps_apply - 1 and c.zps:
+            if m == c.zps_apply - 1 and c.zps:
                 jump = self.zero_phase_jump(zps_x, zps_y, period)
                 trace.jump = jump / period
                 advance += jump
@@ -383,15 +377,15 @@ class Loop:
             if c.zps_first <= m < c.zps_first + ZPS_GROUPS:
                 zps_x += y_pd[0] - y_pd[2]
                 zps_y += y_pd[1] - y_pd[3]
-            if c.zps_second and c.zps_second <= m < c.zps_second + ZPS_GROUPS:
-                second_x += y_pd[0] - y_pd[2]
-                second_y += y_pd[1] - y_pd[3]
 
             # Preamble-table decisions and the acquisition error
             previous = y_log[m - 1][3] if m > 0 else 0
-            for lane in range(LANES):
-                table_d.append(preamble_decision(self.target, previous >= 0, y[lane] >= 0))
-                previous = y[lane]
+            if c.cycle and m >= ZPS_GROUPS:
+                table_d.extend(self.cycle_decisions(y_log, m))
+            else:
+                for lane in range(LANES):
+                    table_d.append(preamble_decision(self.target, previous >= 0, y[lane] >= 0))
+                    previous = y[lane]
             if c.zps_apply <= m < acq_groups:
                 errors[m] = self.phase_error(m, y_log, table_d, fixed)
 
@@ -508,17 +502,13 @@ class Loop:
             total += y_before * d_all[k] - y_now * d_all[k - 1]
         return total
 
-    def two_window_jump(self, first_x, first_y, second_x, second_y, period):
-        """Jump and period from two zero-phase windows, in double precision."""
+    def cycle_decisions(self, y_log, m):
+        """Preamble values of the group, in the alignment that best fits its last four groups."""
         g0, g1, g2 = self.target
-        z_t = exact_angle(g0 + g1 - g2, -g0 + g1 + g2)
-        first = ((exact_angle(first_x, first_y) - z_t) / QUARTER) % 1.0
-        second = ((exact_angle(second_x, second_y) - z_t) / QUARTER) % 1.0
-        spacing = self.config.zps_second - self.config.zps_first
-        rate = ((second - first + 0.5) % 1.0 - 0.5) / spacing
-        self.freq = min(max(self.freq + rate * period / LANES * 256.0, 0.0), FREQ_MAX)
-        ahead = self.config.zps_apply - (self.config.zps_second + 0.5)
-        return ((second + rate * ahead) % 1.0) * period
+        pattern = [g0 + g1 - g2, -g0 + g1 + g2, -g0 - g1 + g2, g0 - g1 - g2]
+        recent = [v for group in y_log[m - ZPS_GROUPS + 1:m + 1] for v in group]
+        best = max(range(LANES), key=lambda q: sum(v * pattern[(i + q) % LANES] for i, v in enumerate(recent)))
+        return [pattern[(j + best) % LANES] for j in range(LANES)]
 
     def zero_phase_jump(self, zps_x, zps_y, period):
         g0, g1, g2 = self.target

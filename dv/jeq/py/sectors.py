@@ -9,6 +9,7 @@ import numpy as np
 
 import channel2
 import model
+import study
 from channel2 import ChannelConfig
 
 SECTOR_MAGIC = "jeq-sector 1"
@@ -295,6 +296,9 @@ def main(argv=None):
     parser.add_argument("--mu", type=int, default=8)
     parser.add_argument("--main-tap", type=int, default=4)
     parser.add_argument("--freeze", action="store_true")
+    parser.add_argument("--sync-tol", type=int, default=2, help="bit differences the mark may have")
+    parser.add_argument("--taps", choices=("mmse", "reset"), default="mmse",
+                        help="taps written before the first sector: the joint MMSE equalizer, or the reset taps")
     args = parser.parse_args(argv)
 
     os.makedirs(args.out, exist_ok=True)
@@ -309,11 +313,15 @@ def main(argv=None):
                                 ki_acq=args.gains[1], kp_trk=args.gains[2], ki_trk=args.gains[3],
                                 acq_groups=channel.preamble_bits // 4, r1_delay=r1_delay, r2_delay=r2_delay,
                                 r2_frac=frac, mu=args.mu, main_tap=args.main_tap, freeze=args.freeze,
-                                sync=channel.sync, data_len=args.bits)
+                                sync=channel.sync, sync_tolerance=args.sync_tol, data_len=args.bits)
         taps = None
-        if index == 0:
+        if index == 0 and args.taps == "reset":
             taps = [0] * (2 * model.FIR_TAPS)
             taps[args.main_tap] = model.TAP_ONE
+        elif index == 0:
+            print("computing the joint MMSE equalizer for the first sector's taps", flush=True)
+            trained = study.reference(tuple(args.target), channel, main_tap=args.main_tap)["joint"]
+            taps = [int(value) for value in trained["taps"].ravel()]
         beats = gate.samples.shape[1] // 4
         sector = SectorFile(tag=index % 16, config=config_registers(loop, channel),
                             samples=gate.samples[:, :4 * beats], taps=taps)

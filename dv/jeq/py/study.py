@@ -35,13 +35,20 @@ ACQ_SEED = 100000
 TRACK_SEED = 200000
 LMS_SEED = 300000
 
-ACQ_GAINS = (4, 4)
+ACQ_GAINS = (5, 4)
 TRK_GAINS = (5, 6)
 LMS_MU = 8
+SYNC_TOLERANCE = 2
+
+# Fixed-point paths and their widths in the package, 0 where the interface leaves it to the unit
+WIDTHS = (("u", 12), ("fir_sum", 0), ("y", 16), ("E", 25), ("e", 12), ("gradient", 0), ("w", 20))
 
 # Zero-phase start as specified, and from groups 4 to 7 with the jump before group 28
 VARIANTS = {"specified": {"zps_first": 0, "zps_apply": 24}, "late": {"zps_first": 4, "zps_apply": 28},
-            "two-window": {"zps_first": 4, "zps_second": 20, "zps_apply": 28}}
+            "late-cycle": {"zps_first": 4, "zps_apply": 28, "cycle": True}}
+
+DESCRIPTIONS = {"specified": "as specified", "late": "zero-phase start from groups 4 to 7",
+                "late-cycle": "zero-phase start from groups 4 to 7 and decisions from the preamble cycle"}
 
 # Zero-phase start of the LMS, tracking and fixed-point runs
 LOOP_VARIANT = "specified"
@@ -65,11 +72,11 @@ def aligned(gate, config):
     return replace(config, r1_delay=r1_delay, r2_delay=r2_delay, r2_frac=frac)
 
 
-def reference(target, channel, bits=30000):
+def reference(target, channel, bits=30000, main_tap=LoopConfig.main_tap):
     """MMSE equalizers at the written symbols' centres: joint and single-reader with the held tap at
     one, and joint without a held tap, with the raw bit-error rate of the joint one."""
     gate = channel2.read_gate(replace(channel, data_bits=bits, phase=0.37), REFERENCE_SEED)
-    config = aligned(gate, LoopConfig(target=target))
+    config = aligned(gate, LoopConfig(target=target, main_tap=main_tap))
     u = model.sampled(gate, config)
     desired = model.written_ideal(gate.bits, target)
     first, last = 600, len(gate.bits) - 40
@@ -113,7 +120,7 @@ def preamble_lock(target, taps, main, seeds=4, groups=512):
         gate = channel2.read_gate(replace(channel, preamble_bits=4 * groups + 64, data_bits=64,
                                           phase=0.25 * index + 0.1), REFERENCE_SEED + 10 + index)
         config = aligned(gate, LoopConfig(target=target, period=channel.ratio, kp_acq=6, ki_acq=8, main_tap=main,
-                                          acq_groups=groups, freeze=True))
+                                          acq_groups=groups, freeze=True, **VARIANTS["late-cycle"]))
         trace = model.Loop(config, gate.samples, taps=taps).run(max_groups=groups)
         error, _ = timing_errors(trace, gate, config)
         means.append(float(np.mean(error[groups // 2:])))
@@ -160,7 +167,7 @@ def symbol_slips(error, nearest, first_group, lock):
     return int(np.count_nonzero(np.diff(offsets))), offsets
 
 
-def tracking_trial(task):
+def tracking_trial(task, freq=None):
     target, taps, main, gains, offset, seed, bits, mu, lock, readers, fixed, variant = task
     rng = np.random.default_rng(seed)
     channel = SHARED["channel"]
@@ -171,13 +178,16 @@ def tracking_trial(task):
     acq = channel.preamble_bits // 4
     config = aligned(gate, LoopConfig(target=target, period=channel.ratio, kp_acq=ACQ_GAINS[0], ki_acq=ACQ_GAINS[1],
                                       kp_trk=gains[0], ki_trk=gains[1], main_tap=main, acq_groups=acq,
-                                      sync=channel.sync, data_len=bits, mu=mu, freeze=mu is None,
+                                      sync=channel.sync, sync_tolerance=SYNC_TOLERANCE, data_len=bits, mu=mu,
+                                      freeze=mu is None,
                                       readers=readers, **variant))
     if mu is None:
         config = replace(config, mu=0)
-    trace = model.Loop(config, gate.samples, fixed=fixed, taps=taps).run()
+    trace = model.Loop(config, gate.samples, fixed=fixed, taps=taps, freq=freq).run()
     error, nearest = timing_errors(trace, gate, config)
-    result = {"sync": trace.sync, "clamp": trace.clamp, "taps": trace.taps}
+    result = {"sync": trace.sync, "clamp": trace.clamp, "taps": trace.taps, "peaks": dict(trace.peaks),
+              "freq": trace.final_freq}
+    result["peaks"]["w"] = float(np.max(np.abs(trace.taps)))
     if trace.sync < 0:
         return result
     slips, offsets = symbol_slips(error, nearest, acq, lock)
@@ -192,14 +202,71 @@ def tracking_trial(task):
     desired = model.written_ideal(gate.bits, target)[written]
     e = y - desired
     result["snr"] = segment_snr(desired, e, 1)
+    result["shift"] = best_shift(gate, symbols, first, y, target)
     result["snr_last"] = segment_snr(desired[len(e) // 2:], e[len(e) // 2:], 1)
     result["segments"] = segment_snr(desired, e, 8)
     timing = error[acq:] - lock
     timing = (timing + 0.5) % 1.0 - 0.5
     result["rms"] = pooled(timing)
+    result["mean"] = float(np.mean(timing))
+    result["jitter"] = float(np.std(timing))
     result["decision_errors"] = int(sum(1 for k in symbols if k in trace.bits and
                                         trace.bits[k] != gate.bits[gate.data_start + k - first]))
     return result
+
+
+def best_shift(gate, symbols, first, y, target):
+    """Offset in symbols between the delivered data and the written data that fits best."""
+    ideal = model.written_ideal(gate.bits, target)
+    best = None
+    for shift in (-2, -1, 0, 1, 2):
+        written = gate.data_start + (symbols - first) + shift
+        keep = (written >= 2) & (written < len(ideal))
+        power = np.mean((y[keep] - ideal[written[keep]]) ** 2)
+        if best is None or power < best[0]:
+            best = (power, shift)
+    return best[1]
+
+
+def tracking_chain(task):
+    """Sectors of one track in a row, taps and frequency carried as the block carries them."""
+    target, taps, main, offset, count, seed, variant = task
+    freq = None
+    rows = []
+    for index in range(count):
+        result = tracking_trial((target, taps, main, TRK_GAINS, offset, seed + index, 40960, LMS_MU,
+                                 SHARED["lock"], "joint", False, variant), freq=freq)
+        taps = np.rint(result["taps"]).astype(np.int64)
+        freq = result["freq"] if result["sync"] >= 0 and not result["clamp"] else None
+        rows.append(tracking_row(offset, result))
+    return rows
+
+
+def tracking_row(offset, result):
+    row = {"offset": float(offset), "sync": int(result["sync"]), "clamp": bool(result["clamp"])}
+    if result["sync"] >= 0:
+        row.update({key: result[key] for key in ("slips", "snr", "rms", "mean", "jitter", "decision_errors",
+                                                 "peaks", "shift")})
+    return row
+
+
+def report_tracking(label, rows, failures):
+    for row in rows:
+        if row["sync"] < 0:
+            say("%s offset %+.3f%%: sync mark missed" % (label, 100 * row["offset"]))
+        else:
+            say("%s offset %+.3f%%: sync %d, %d slips, data %+d symbols off, timing error %.2f%% RMS (mean %+.2f%%, "
+                "spread %.2f%%), output SNR %.2f dB" % (
+                    label, 100 * row["offset"], row["sync"], row["slips"], row["shift"], 100 * row["rms"],
+                    100 * row["mean"], 100 * row["jitter"], row["snr"]))
+    missed = sum(1 for row in rows if row["sync"] < 0)
+    slipped = sum(1 for row in rows if row.get("slips", 0) > 0)
+    shifted = sum(1 for row in rows if row.get("shift", 0) != 0)
+    say("%s: %d sectors, %d missed the sync mark, %d slipped, %d delivered shifted data" % (
+        label, len(rows), missed, slipped, shifted))
+    if missed or slipped or shifted:
+        failures.append("%s: %d missed, %d slipped, %d shifted" % (label, missed, slipped, shifted))
+    return {"missed": missed, "slipped": slipped, "shifted": shifted}
 
 
 def segment_snr(desired, error, pieces):
@@ -253,8 +320,8 @@ def lms_chain(task):
         if result["sync"] < 0:
             segments.append(None)
             continue
-        taps = result["taps"]
-        segments.append(result["segments"])
+        taps = np.rint(result["taps"]).astype(np.int64)
+        segments.append((result["segments"], result["shift"]))
     return segments
 
 
@@ -263,10 +330,16 @@ def lms_study(target, mmse_snr, mu, chains, sectors, bits, jobs, readers="joint"
     results = parallel(lms_chain, tasks, jobs)
     rows = []
     for index, segments in enumerate(results):
-        for sector, values in enumerate(segments):
-            if values is None:
+        for sector, entry in enumerate(segments):
+            if entry is None:
                 say("LMS %s MU %d chain %d sector %d: sync mark missed" % (readers, mu, index, sector + 1))
                 rows.append({"chain": index, "sector": sector + 1, "missed": True})
+                continue
+            values, shift = entry
+            if shift:
+                say("LMS %s MU %d chain %d sector %d: data delivered %+d symbols off" % (
+                    readers, mu, index, sector + 1, shift))
+                rows.append({"chain": index, "sector": sector + 1, "shift": shift})
                 continue
             say("LMS %s MU %d chain %d sector %d: output SNR by eighths %s dB" % (
                 readers, mu, index, sector + 1, " ".join("%.2f" % v for v in values)))
@@ -285,31 +358,29 @@ def tracking_study(target, ref, lock, count, bits, jobs, fixed=False, offsets=No
     tasks = [(target, ref["taps"], ref["main"], TRK_GAINS, float(offsets[index]), seed + index, bits, 8, lock,
               "joint", fixed, VARIANTS[LOOP_VARIANT]) for index in range(count)]
     results = parallel(tracking_trial, tasks, jobs)
-    rows = []
-    for index, result in enumerate(results):
-        row = {"offset": float(offsets[index]), "sync": int(result["sync"]), "clamp": bool(result["clamp"])}
-        if result["sync"] >= 0:
-            row.update({"slips": result["slips"], "snr": result["snr"], "rms": result["rms"],
-                        "decision_errors": result["decision_errors"]})
-        rows.append(row)
-    return rows, results
+    return [tracking_row(offset, result) for offset, result in zip(offsets, results)], results
 
 
 def main(argv=None):
+    global LOOP_VARIANT
     parser = argparse.ArgumentParser(description="Loop study of the equalizer in the double-precision model.")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--full", action="store_true", help="full counts: 40 tracking sectors, 40 acquisition "
                         "sectors a point, four LMS chains")
     parser.add_argument("--sweep", action="store_true", help="sweep the acquisition gains and the LMS step")
+    parser.add_argument("--design", choices=sorted(VARIANTS), default=LOOP_VARIANT,
+                        help="zero-phase start and preamble decisions of the LMS, tracking and fixed-point runs")
     parser.add_argument("--out", default="build/jeq/study")
     args = parser.parse_args(argv)
+    LOOP_VARIANT = args.design
     SHARED["start"] = time.time()
     SHARED["channel"] = ChannelConfig()
     os.makedirs(args.out, exist_ok=True)
     acq_trials = 40 if args.full else 20
     track_sectors = 40 if args.full else 8
     lms_chains = 4 if args.full else 2
-    results = {"full": bool(args.full)}
+    results = {"full": bool(args.full), "design": args.design}
+    say("LMS, tracking and fixed-point runs with the design %s" % DESCRIPTIONS[args.design])
     failures = []
 
     # Reference equalizers and the acquisition loop's resting phase
@@ -342,9 +413,11 @@ def main(argv=None):
 
     # Acquisition
     for label, variant in VARIANTS.items():
-        say("acquisition with the %s zero-phase start, gains %s" % (label, ACQ_GAINS))
+        say("acquisition, %s, gains %s" % (DESCRIPTIONS[label], ACQ_GAINS))
         rows = acquisition_table(references, locks, ACQ_GAINS, variant, (0.0, 0.001, 0.002), acq_trials, args.jobs)
         results["acquisition_" + label] = rows
+        if label != "specified":
+            continue
         failures += ["acquisition %s %s offset %.1f%%: RMS %.1f%%" % (label, row["target"], 100 * row["offset"],
                                                                     100 * row["rms"])
                      for row in rows if row["rms"] >= ACQ_RMS_LIMIT]
@@ -369,19 +442,15 @@ def main(argv=None):
     # Tracking over whole sectors with random offsets, no frequency carried
     ref = dict(references["121"]["joint"])
     rows, _ = tracking_study(TARGETS["121"], ref, locks["121"], track_sectors, 40960, args.jobs)
-    for row in rows:
-        if row["sync"] < 0:
-            say("tracking offset %+.3f%%: sync mark missed" % (100 * row["offset"]))
-        else:
-            say("tracking offset %+.3f%%: sync %d, %d slips, RMS timing error %.2f%%, output SNR %.2f dB, "
-                "%d decision errors" % (100 * row["offset"], row["sync"], row["slips"], 100 * row["rms"], row["snr"],
-                                         row["decision_errors"]))
     results["tracking"] = rows
-    missed = sum(1 for row in rows if row["sync"] < 0)
-    slipped = sum(1 for row in rows if row.get("slips", 0) > 0)
-    say("tracking: %d sectors, %d missed the sync mark, %d slipped" % (len(rows), missed, slipped))
-    if missed or slipped:
-        failures.append("tracking: %d missed, %d slipped" % (missed, slipped))
+    results["tracking_summary"] = report_tracking("tracking", rows, failures)
+
+    # Tracks of sectors at the largest offsets, frequency and taps carried
+    chains = [(TARGETS["121"], ref["taps"], ref["main"], offset, track_sectors // 2, TRACK_SEED + 1000 * (index + 1),
+               VARIANTS[LOOP_VARIANT]) for index, offset in enumerate((0.002, -0.002))]
+    rows = [row for chain in parallel(tracking_chain, chains, args.jobs) for row in chain]
+    results["carried"] = rows
+    results["carried_summary"] = report_tracking("carried", rows, failures)
 
     # Fixed point against double precision on the same sectors
     offsets = np.zeros(2)
@@ -396,6 +465,21 @@ def main(argv=None):
         if not abs(loss) <= 0.3:
             failures.append("fixed-point loss %.2f dB" % loss)
     results["fixed"] = {"double": double_rows, "fixed": fixed_rows}
+
+    # Peaks of the fixed-point paths against their widths
+    peaks = {}
+    for row in fixed_rows:
+        for key, value in row.get("peaks", {}).items():
+            peaks[key] = max(peaks.get(key, 0.0), value)
+    for key, width in WIDTHS:
+        value = peaks.get(key, float("nan"))
+        limit = float(2 ** (width - 1) - 1) if width else float("nan")
+        needed = int(math.ceil(math.log2(value + 1))) + 1 if value == value and value > 0 else 0
+        say("width %-9s peak %10.0f, needs %2d bits signed%s" % (
+            key, value, needed, (", has %d" % width) if width else ""))
+        if width and not value <= limit:
+            failures.append("%s peaks at %.0f, over its %d bits" % (key, value, width))
+    results["peaks"] = peaks
 
     with open(os.path.join(args.out, "study.json"), "w") as handle:
         json.dump(results, handle, indent=1, default=float)
