@@ -17,7 +17,7 @@ Both readers are sampled on one ADC clock. With the bit period T as the time uni
 
     t_m = (m + phase) * Ts,  Ts = T / (ratio * (1 + offset))
 
-where ratio is the programmed symbol period in samples (``RATIO``), offset is the frequency offset of the clock and phase is the initial phase in sample periods. The centre of written bit k therefore lies at reader 1's sample position k * ratio * (1 + offset) - phase, and at reader 2's position that much plus the skew, lag * ratio * (1 + offset). The samples are r * gain rounded to the nearest integer and saturated to -128..127, where r is the readback in units of the saturation level.
+where ratio is the programmed symbol period in samples (``RATIO``), offset is the frequency offset of the clock and phase is the initial phase in sample periods. Time 0 is the centre of the first preamble bit, and sample 0 is the first sample of the read gate. The centre of written bit k therefore lies at reader 1's sample position k * ratio * (1 + offset) - phase, and at reader 2's position that much plus the skew, lag * ratio * (1 + offset). The samples are r * gain rounded to the nearest integer and saturated to -128..127, where r is the readback in units of the saturation level.
 
 To line the readers up you delay reader 1 by the integer part of the skew (``SKEW.R1_DELAY``, with ``R2_DELAY`` 0) and set ``SKEW.R2_FRAC`` to its fraction in 1/64 sample, rounded.
 
@@ -68,7 +68,7 @@ The raw bit-error rate is that of hard decisions of the tentative Viterbi (four 
 Sector format
 -------------
 
-A read gate holds, in order, the preamble (NRZ 1100 repeated, 256 bits unless stated), the sync mark, the data and a postamble of 16 bits (1100 repeated). The main track continues with 64 random bits before the preamble and after the postamble, so the readers see no edge. The sync mark is 1110001011010010, 16 bits, written first bit first. Unless stated the data are 40,960 random bits.
+A read gate holds, in order, the preamble (NRZ 1100 repeated, 256 bits unless stated), the sync mark, the data and a postamble of 16 bits (1100 repeated). The main track continues with 64 random bits before the preamble and after the postamble, so the readers see no edge. The sync mark is 1110001011010010, 16 bits, written first bit first. It differs in at least 5 bits from every window of the same length that starts inside the preamble or inside the mark itself. Unless stated the data are 40,960 random bits.
 
 Sector files
 ------------

@@ -3,7 +3,7 @@ Equalizer loop study
 
 The loop gains, the LMS step and the checks of the fixed-point widths of bhr_jeq come from a group-by-group model of the timing loop, interpolator, joint FIR, tentative Viterbi and LMS in ``dv/jeq/py/model.py``, run on the two-reader channel of :doc:`channel`. The model follows the *Arithmetic* section of :doc:`interface` step by step, with D = 24, D_acq = 14 and D_lms = 20, in double precision or in the fixed point of that section. Every figure on this page is from the double-precision model at the channel's operating point (SNR 20 dB, raw bit-error rate 1.1 x 10^-2) with the ``[16, 32, 16]`` target, unless it says otherwise.
 
-You run the study with ``make jeq-study``. It takes about two and a half minutes on two cores, with 20 sectors a point for acquisition and 8 sectors for tracking, and writes ``study.json`` under ``build/jeq/study``. ``make jeq-study-full`` runs the counts given on this page (40 sectors a point, 40 tracking sectors, two tracks of 20 sectors, four LMS runs) and the gain sweeps, in about half an hour. ``JEQ_STUDY_ARGS=--design late-cycle`` runs the LMS, tracking and fixed-point stages with the changes proposed below. The study exits with an error while any target is missed, and lists each one.
+You run the study with ``make jeq-study``. It uses about three minutes of processor time on two jobs (4 minutes 23 seconds on a loaded machine), with 20 sectors a point for acquisition, 8 sectors for tracking and two tracks of 2 sectors, and writes ``study.json`` under ``build/jeq/study``. ``make jeq-study-full`` runs the counts given on this page (40 sectors a point, 40 tracking sectors, two tracks of 20 sectors, four LMS runs) and the gain and step sweeps, in about 20 minutes. ``JEQ_STUDY_ARGS=--design late-cycle`` runs the LMS, tracking and fixed-point stages with the changes proposed below. The study exits with an error while any target is missed, and lists each one.
 
 Chosen settings
 ---------------
@@ -31,21 +31,21 @@ Chosen settings
      - LMS step 2^-20
    * - ``SYNC_CTRL.TOL``
      - 2
-     - bit differences allowed in the 16-bit mark
+     - bit differences allowed in the 16-bit mark of :doc:`channel`
    * - ``LOOP_LEN.ACQ_GROUPS``
      - 64
      - the 256-bit preamble in groups
 
 ``LOOP_GAIN`` with these fields reads 0x0605_0405. The step per group is the fraction of a steady phase error that one group's error corrects, from the slope of the phase detector on the preamble, about 7,000 units of E per 0.1 T with the MMSE taps.
 
-With D_acq = 14, a proportional step above about 1/28 a group rings, and with D = 24 the tracking loop slips with ``KI_TRK`` of 4 or less. Within the stable range the acquisition figure without frequency offset varies by less than 1% for ``KP_ACQ`` 5 to 7 and ``KI_ACQ`` 4 to 8, and no setting helps with a frequency offset (see `Acquisition`_).
+With D_acq = 14 the larger proportional steps (``KP_ACQ`` 3 or 4) overshoot and give 4.3% to 12% without frequency offset, and with D = 24 the tracking loop slips with ``KI_TRK`` of 4 or less. The acquisition figure without frequency offset varies by less than 0.3% over ``KP_ACQ`` 5 to 7 and ``KI_ACQ`` 4 to 8, and no setting helps with a frequency offset (see `Acquisition`_).
 
 How the study measures
 ----------------------
 
 Each acquisition point runs sectors with a random initial phase, uniform over one symbol period, and the given frequency offset from the programmed ratio of 1.067, half of them with each sign. The loop starts from the programmed ratio. The taps are the joint MMSE equalizer for the target, written before the sector with ``MAIN`` at its largest tap of reader 1, because the held tap keeps the value it starts with (see `Equalizer references`_).
 
-The timing error of a symbol is the distance, in symbol periods, from the instant the NCO placed to the centre of the nearest written bit, less the loop's resting phase. The resting phase is the mean timing error of the acquisition loop on a 2,048-bit preamble without frequency offset, +0.007 T, +0.005 T and +0.006 T for the three targets. The acquisition figure is the RMS of the timing error over the 64 symbols that end the 256-bit preamble, pooled over the sectors of the point.
+The timing error of a symbol is the distance, in symbol periods, from the instant the NCO placed to the centre of the nearest written bit, less the loop's resting phase. The resting phase is the mean timing error of the acquisition loop, with the changes proposed below, on a 2,048-bit preamble without frequency offset. It is within 0.01 T of the bit centres for all three targets. The acquisition figure is the RMS of the timing error over the 64 symbols that end the 256-bit preamble, pooled over the sectors of the point.
 
 The output SNR is the power of the ideal values of the written bits over the power of y less those values, over the delivered data symbols. A cycle slip is a change in the written bit that the placed symbols land on, counted from the first tracking group. A sector delivers shifted data when its data symbols fit the written bits best at an offset other than 0.
 
@@ -79,7 +79,33 @@ The zero-phase start sums groups 0 to 3, when the FIR still holds the zeros befo
 
 The preamble table breaks down for the asymmetric targets. Their small preamble values (9 for ``[16, 19, 6]`` and 3 for ``[16, 14, 5]``, in sample units) lie below the noise of y (about 10), so the signs that index the table are often wrong. The wrong entries bias the phase error, and on a long preamble the acquisition loop never rests: its phase turns through whole symbol periods. With ``[16, 32, 16]`` the values are 32 and the table works. Taking the decisions from the preamble's own four-symbol cycle instead, aligned to the fit of the last four groups' y with the four rotations of the target's preamble values, locks all three targets (resting phases within 0.01 T from sector to sector).
 
-A frequency offset cannot be acquired within the preamble. A 0.2% offset moves the instants by 0.0085 T a group. The errors of groups 24 (or 28) onward reach the NCO 14 groups later, so by the measured window, groups 48 to 63, the loop has acted on the errors of only 10 to 25 groups. A proportional-integral loop with 14 groups of delay stays stable only with a proportional step below about 1/28 and an integral step below about 1/800 a group, and needs well over 100 groups to remove a frequency error. The zero-phase start sets the phase only, and its estimate over 16 symbols has a noise of about 5% of a symbol period by itself. A frequency estimate from two zero-phase windows 16 groups apart was tried: it made the figure for ``[16, 32, 16]`` independent of the offset but left it near 10%, because the difference of two such estimates is too noisy. Meeting the target at 0.2% needs a longer preamble or a programmed ratio within about 0.02% of the truth.
+A frequency offset cannot be acquired within the preamble. A 0.2% offset moves the instants by 0.0085 T a group. The errors of groups 24 (or 28) onward reach the NCO 14 groups later, so by the measured window, groups 48 to 63, the loop has acted on the errors of only 10 to 25 groups. A proportional-integral loop with 14 groups of delay stays stable only with a proportional step below about 1/28 and an integral step below about 1/800 a group, and needs well over 100 groups to remove a frequency error. The zero-phase start sets the phase only, and its estimate over 16 symbols has a noise of about 5% of a symbol period by itself. A frequency estimate from two zero-phase windows 16 groups apart was tried: it made the figure for ``[16, 32, 16]`` independent of the offset but left it near 10%, because the difference of two such estimates is too noisy. A longer preamble is what helps. With both changes proposed here, 20 sectors a point, ``[16, 32, 16]`` and the chosen gains, with ``ACQ_GROUPS`` set to the preamble length:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Preamble
+     - Offset 0
+     - ±0.02%
+     - ±0.05%
+     - ±0.2%
+   * - 256 bits
+     - 4.0%
+     - 5.0%
+     - 9.1%
+     - 34.9%
+   * - 512 bits
+     - 3.8%
+     - 3.8%
+     - 4.0%
+     - 5.3%
+   * - 1,020 bits
+     - 3.6%
+     - 3.9%
+     - 4.4%
+     - 7.3%
+
+The gains were not tuned again for the longer preambles.
 
 Acquisition
 -----------
@@ -140,12 +166,12 @@ RMS timing error over the last 64 preamble symbols, 40 sectors a point, with the
      - 41.3%
      - 39.9%
 
-The acquisition target is not met by the specified design at any point. With both changes it is met for all three targets without frequency offset (pooled), although 30% to 35% of single sectors still exceed 4% and the worst reaches 7.6% to 9.1%. With a frequency offset of 0.1% or more it is missed by every design and every gain setting swept (``KP_ACQ`` 2 to 8, ``KI_ACQ`` 0 to 8), the best being 11% at ±0.1% and 20% at ±0.2% (``KP_ACQ`` 3, ``KI_ACQ`` 1 or 2), which give 7% to 12% without offset.
+The acquisition target is not met by the specified design at any point. With both changes it is met for all three targets without frequency offset (pooled), although 30% to 35% of single sectors still exceed 4% and the worst reaches 7.6% to 9.1%. With a frequency offset of 0.1% or more it is missed by every design and every gain setting swept (``KP_ACQ`` 2 to 8 and ``KI_ACQ`` 0 to 8 with the late start, ``KP_ACQ`` 3 to 7 and ``KI_ACQ`` 1 to 8 with both changes). The best points were 9.7% at ±0.1% (late start, ``KP_ACQ`` 3, ``KI_ACQ`` 3, which gives 5.4% without offset) and 15% at ±0.2% (late start, ``KP_ACQ`` 2, ``KI_ACQ`` 8, which gives 10% without offset).
 
 Sync mark
 ---------
 
-The mark is searched with the Viterbi's decisions at the start of tracking, when the loop may still be off by a fair fraction of a symbol. In a separate run of 40 sectors with offsets up to ±0.2%, the specified design and the earlier acquisition gains of 4 and 4:
+The mark is searched in the Viterbi's decisions at the start of tracking, when the loop may still be off by a fair fraction of a symbol. Sectors found and found at the right place, out of 40 with offsets up to ±0.2% and the chosen gains (``make jeq-study`` prints this table on every run):
 
 .. list-table::
    :header-rows: 1
@@ -155,25 +181,48 @@ The mark is searched with the Viterbi's decisions at the start of tracking, when
      - ``TOL`` 2
      - ``TOL`` 3
    * - joint MMSE
-     - 36 found
-     - 40 found
-     - 40 found
+     - 39, 39 right
+     - 40, 39 right
+     - 40, 39 right
    * - reset taps
-     - 13 found
-     - 26 found
-     - 33 found
+     - 13, 10 right
+     - 24, 18 right
+     - 32, 21 right
 
-With the reset taps the raw decisions are poor, and a mark found with ``TOL`` 2 or 3 can also be the wrong one: one of four LMS runs below delivered its first sector two symbols off. The first sector after reset is therefore best read with trained taps written through ``TAP``, or accepted as a training sector.
+With the reset taps the raw decisions are poor, and a quarter to a third of the marks found are the wrong ones, as in one of the four LMS runs below, whose first sector was delivered two symbols off. The first sector after reset is therefore best read with trained taps written through ``TAP``, or treated as a training sector. A 32-bit mark (01010110100110000010010011110100, at least 12 bits from every shifted window) with ``TOL`` 3 was also tried. It removed the wrong marks but was found less often (36 of 40 with the MMSE taps and 13 of 40 with the reset taps), because it spans eight groups of the poor early decisions, so the 16-bit mark with ``TOL`` 2 is kept.
 
 Tracking
 --------
 
-40 sectors of 40,960 bits with the specified design, MMSE taps at the start and the LMS running, each from the programmed ratio with a random offset within ±0.2%:
+Each sector has 40,960 data bits, starts from the MMSE taps (or the taps the previous sector left) and runs the LMS. The random set is 40 sectors, each from the programmed ratio with its own offset within ±0.2%. The carried set is two tracks of 20 sectors at +0.2% and -0.2%, with the frequency and the taps carried from sector to sector as the specification carries them. Counts are sectors that tracked without a slip, missed the mark, and slipped or delivered data shifted by one or two symbols.
 
-* 33 sectors tracked without a cycle slip, with output SNR 11.4 dB to 11.6 dB and an RMS timing error of 1.9% to 15% around the preamble's resting phase. The spread within a sector is 1.7% to 7%, and the rest is a steady offset on which the loop and the LMS settle together.
-* 2 sectors missed the sync mark, and 5 slipped or delivered data shifted by one or two symbols. All seven had an offset of 0.098% or more and left acquisition with a timing error near 0.3 T or more. Near half a symbol the loop and the LMS can settle on an equilibrium in which the FIR makes up the timing, and the data then move by a symbol against the sync position.
+.. list-table::
+   :header-rows: 1
 
-On two tracks of 20 sectors each at +0.2% and -0.2%, with the frequency and taps carried from sector to sector, 35 of the 40 sectors tracked without a slip. The first sector of each track failed (nothing carried yet), and 3 later sectors failed (one missed mark, two slips) although the frequency was carried, because the specified zero-phase start left them too far off. The target of no cycle slip in 40 sectors is therefore not met by the specified design.
+   * - Design
+     - Mark
+     - Random set
+     - Carried set
+   * - specified
+     - 16 bits, ``TOL`` 2
+     - 33, 2 missed, 5 slipped or shifted
+     - 35, 2 missed, 3 slipped or shifted
+   * - late start and cycle
+     - 16 bits, ``TOL`` 2
+     - 34, 5 missed, 1 shifted
+     - 38, 1 missed, 1 shifted
+   * - specified
+     - 32 bits, ``TOL`` 3
+     - 27, 9 missed, 4 slipped or shifted
+     - 29, 9 missed, 2 slipped
+   * - late start and cycle
+     - 32 bits, ``TOL`` 3
+     - 31, 8 missed, 1 slipped
+     - 35, 5 missed
+
+The sectors that tracked give an output SNR of 11.4 dB to 11.6 dB and an RMS timing error of 1.7% to 15% around the preamble's resting phase. The spread within a sector is 1.6% to 7%, and the rest is a steady offset on which the loop and the LMS settle together. With the specified design, every slip or shift came from an offset of 0.098% or more, where acquisition left a timing error near 0.3 T or more. Near half a symbol the loop and the LMS can settle on an equilibrium in which the FIR makes up the timing, and the data then move by a symbol against the sync position. With the proposed changes no sector slipped with the 16-bit mark. Its failures are missed marks (one of them at an offset of 0.005%, where an error event fell on the mark) and two marks found at the wrong place. A track whose first sector misses its mark carries nothing, so at ±0.2% a run of misses can follow.
+
+The target of no cycle slip in 40 sectors, with every mark found, is not met by either design at offsets up to ±0.2%. Sectors whose acquisition ends within about 0.1 T track without a slip. Without frequency offset the proposed changes end every acquisition within that (the worst of 40 sectors at 7.6%), and what remains there is the odd mark hit by an error event.
 
 LMS
 ---
@@ -214,7 +263,7 @@ After convergence from the reset taps, the joint equalizer gives 11.54 dB and re
 Fixed point
 -----------
 
-On the same two sectors the fixed-point model delivers 11.54 dB and 11.56 dB where the double-precision model delivers 11.54 dB and 11.57 dB, a loss of at most 0.01 dB against the 0.3 dB allowed. The double-precision model quantizes only the interpolator phase to 1/64 sample and the period to the NCO's resolution, as the design does.
+On the same two sectors the fixed-point model delivers 11.54 dB and 11.56 dB where the double-precision model delivers 11.54 dB and 11.57 dB, a loss of at most 0.01 dB against the 0.3 dB allowed. The double-precision model keeps the 64 phases of the interpolator and rounds nothing else.
 
 .. list-table::
    :header-rows: 1

@@ -52,7 +52,7 @@ class ChannelConfig:
     # Sector format in bits
     preamble_bits: int = 256
     sync: str = DEFAULT_SYNC
-    data_bits: int = 4096
+    data_bits: int = 40960
 
 
 @dataclass
@@ -185,16 +185,6 @@ def read_gate(config, seed, data=None, extra_samples=0):
     return ReadGate(config=config, bits=bits.astype(np.uint8), adjacent=adjacent, samples=samples,
                     data_start=config.preamble_bits + len(config.sync), skew=config.reader_lag * period,
                     period=period)
-
-
-def ideal_values(bits, target):
-    """Target response of the written bits, in the target's own units; entry k ends at bit k."""
-    symbols = 2.0 * np.asarray(bits, dtype=np.float64) - 1.0
-    ideal = target[0] * symbols
-    ideal[1:] += target[1] * symbols[:-1]
-    ideal[2:] += target[2] * symbols[:-2]
-    ideal[:2] = np.nan
-    return ideal
 
 
 def summary(config):

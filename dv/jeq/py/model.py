@@ -202,7 +202,6 @@ class Trace:
     freqs: list = field(default_factory=list)
     errors: dict = field(default_factory=dict)
     y: list = field(default_factory=list)
-    u: list = field(default_factory=list)
     bits: dict = field(default_factory=dict)
     ideal: dict = field(default_factory=dict)
     clamp: bool = False
@@ -282,7 +281,7 @@ class Loop:
                 return False
         return True
 
-    def run(self, max_groups=None, keep_u=False):
+    def run(self, max_groups=None):
         c = self.config
         fixed = self.fixed
         acq_groups = max(c.acq_groups, ACQ_MIN)
@@ -445,7 +444,6 @@ class Loop:
         trace.groups = m
         trace.sync = sync
         trace.y = y_log
-        trace.u = u_log if keep_u else None
         trace.bits = bits
         trace.ideal = d_all
         trace.errors = errors
@@ -531,9 +529,6 @@ def reader_delays(skew):
         whole, frac = whole + 1, 0
     return whole, 0, frac
 
-
-def tap_register(value):
-    return int(round(value * TAP_ONE))
 
 
 def true_instants(gate, config, shift=0.0):

@@ -34,11 +34,13 @@ REFERENCE_SEED = 7000
 ACQ_SEED = 100000
 TRACK_SEED = 200000
 LMS_SEED = 300000
+SYNC_SEED = 400000
 
 ACQ_GAINS = (5, 4)
 TRK_GAINS = (5, 6)
 LMS_MU = 8
 SYNC_TOLERANCE = 2
+SYNC_SECTORS = 40
 
 # Fixed-point paths and their widths in the package, 0 where the interface leaves it to the unit
 WIDTHS = (("u", 12), ("fir_sum", 0), ("y", 16), ("E", 25), ("e", 12), ("gradient", 0), ("w", 20))
@@ -178,7 +180,8 @@ def tracking_trial(task, freq=None):
     acq = channel.preamble_bits // 4
     config = aligned(gate, LoopConfig(target=target, period=channel.ratio, kp_acq=ACQ_GAINS[0], ki_acq=ACQ_GAINS[1],
                                       kp_trk=gains[0], ki_trk=gains[1], main_tap=main, acq_groups=acq,
-                                      sync=channel.sync, sync_tolerance=SYNC_TOLERANCE, data_len=bits, mu=mu,
+                                      sync=channel.sync, sync_tolerance=SHARED.get("tolerance", SYNC_TOLERANCE),
+                                      data_len=bits, mu=mu,
                                       freeze=mu is None,
                                       readers=readers, **variant))
     if mu is None:
@@ -379,6 +382,7 @@ def main(argv=None):
     acq_trials = 40 if args.full else 20
     track_sectors = 40 if args.full else 8
     lms_chains = 4 if args.full else 2
+    sync_sectors = SYNC_SECTORS if args.full else SYNC_SECTORS // 2
     results = {"full": bool(args.full), "design": args.design}
     say("LMS, tracking and fixed-point runs with the design %s" % DESCRIPTIONS[args.design])
     failures = []
@@ -422,6 +426,25 @@ def main(argv=None):
                                                                     100 * row["rms"])
                      for row in rows if row["rms"] >= ACQ_RMS_LIMIT]
 
+    # Sync marks found with trained and with reset taps
+    reset = np.zeros((model.READERS, model.FIR_TAPS), dtype=np.int64)
+    reset[0, model.LoopConfig().main_tap] = model.TAP_ONE
+    offsets = np.random.default_rng(SYNC_SEED).uniform(-0.002, 0.002, sync_sectors)
+    sync_rows = []
+    for label, taps in (("MMSE", references["121"]["joint"]["taps"]), ("reset", reset)):
+        for tolerance in (1, 2, 3):
+            SHARED["tolerance"] = tolerance
+            tasks = [(TARGETS["121"], taps, model.LoopConfig().main_tap, TRK_GAINS, float(offsets[index]),
+                      SYNC_SEED + index, 512, None, locks["121"], "joint", False, VARIANTS[LOOP_VARIANT])
+                     for index in range(sync_sectors)]
+            found = [result for result in parallel(tracking_trial, tasks, args.jobs) if result["sync"] >= 0]
+            right = sum(1 for result in found if result["shift"] == 0)
+            say("sync with %s taps, TOL %d: %d of %d sectors found the mark, %d of them at the right place" % (
+                label, tolerance, len(found), sync_sectors, right))
+            sync_rows.append({"taps": label, "tolerance": tolerance, "found": len(found), "right": right})
+    SHARED.pop("tolerance")
+    results["sync"] = sync_rows
+
     # LMS from the reset taps, joint and with reader 1 alone
     lms = {}
     for readers in ("joint", "r1"):
@@ -446,7 +469,7 @@ def main(argv=None):
     results["tracking_summary"] = report_tracking("tracking", rows, failures)
 
     # Tracks of sectors at the largest offsets, frequency and taps carried
-    chains = [(TARGETS["121"], ref["taps"], ref["main"], offset, track_sectors // 2, TRACK_SEED + 1000 * (index + 1),
+    chains = [(TARGETS["121"], ref["taps"], ref["main"], offset, 20 if args.full else 2, TRACK_SEED + 1000 * (index + 1),
                VARIANTS[LOOP_VARIANT]) for index, offset in enumerate((0.002, -0.002))]
     rows = [row for chain in parallel(tracking_chain, chains, args.jobs) for row in chain]
     results["carried"] = rows
