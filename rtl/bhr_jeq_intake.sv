@@ -35,12 +35,14 @@ module bhr_jeq_intake
 
   localparam int unsigned Depth = SECTOR_QUEUE_DEPTH;
   localparam int unsigned FillWidth = $clog2(Depth + 1);
+  localparam int unsigned EntryWidth = $clog2(Depth);
   localparam int unsigned RowWidth = WINDOW_ADDR_W - $clog2(LANES);
   localparam int unsigned Rows = WINDOW_DEPTH / LANES;
   localparam logic [COUNT_W-1:0] BeatSamples = COUNT_W'(LANES);
   localparam logic [WINDOW_ADDR_W-1:0] HeldLimit = WINDOW_ADDR_W'(WINDOW_DEPTH - LANES);
 
   `BHR_ASSERT_INIT(RowsWhole_A, Rows * LANES == WINDOW_DEPTH)
+  `BHR_ASSERT_INIT(DepthPower_A, Depth == (1 << EntryWidth))
   `BHR_ASSERT_INIT(DataWidth_A, S_TDATA_W == READERS * LANES * SAMPLE_W)
 
   // Beat acceptance and framing
@@ -129,11 +131,11 @@ module bhr_jeq_intake
   jeq_sector_t [Depth-1:0] queue_q, queue_d;
   logic [FillWidth-1:0] fill_q, fill_d;
   logic receiving;
-  logic [FillWidth-1:0] tail;
+  logic [EntryWidth-1:0] tail;
 
   // The newest entry is still receiving beats until its closing beat.
   assign receiving = (fill_q != '0) && !queue_q[tail].ended;
-  assign tail = fill_q - 1'b1;
+  assign tail = EntryWidth'(fill_q - 1'b1);
 
   always_comb begin
     jeq_sector_t [Depth-1:0] updated;
@@ -150,8 +152,12 @@ module bhr_jeq_intake
 
     // Open a sector at its first beat
     if (take) begin
-      updated[fill_q[$clog2(Depth)-1:0]] = '{slot: slot_next_i, base: wptr_q, count: BeatSamples,
-                                             ended: s_last_i};
+      updated[EntryWidth'(fill_q)] = '{
+          slot: slot_next_i,
+          base: wptr_q,
+          count: BeatSamples,
+          ended: s_last_i
+      };
       count = fill_q + 1'b1;
     end
 

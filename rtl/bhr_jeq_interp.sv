@@ -25,6 +25,8 @@ module bhr_jeq_interp
   // Lane 3 lies at most four samples past lane 0, because the period is below 1.25 samples.
   localparam int unsigned LaneSpread = 4;
   localparam int unsigned Span = LaneSpread + INTERP_TAPS;
+  localparam int unsigned SpanIndexWidth = $clog2(Span);
+  localparam int unsigned SpanEntries = 1 << SpanIndexWidth;
   localparam int unsigned ProductWidth = SAMPLE_W + COEF_W;
   localparam int unsigned SumWidth = ProductWidth + $clog2(INTERP_TAPS);
   localparam int unsigned RoundShift = COEF_FRAC - U_FRAC;
@@ -46,7 +48,7 @@ module bhr_jeq_interp
 
   // Read the span of the four lanes and the phases' coefficients
   logic read;
-  jeq_out_t [Span-1:0] span;
+  jeq_out_t [SpanEntries-1:0] span;
   logic [LANES-1:0][WINDOW_ADDR_W-1:0] offset;
   taps_t [LANES-1:0] taps_d;
   coefs_t [LANES-1:0] coefs_d;
@@ -54,8 +56,13 @@ module bhr_jeq_interp
   assign read = hdr_i.valid && !hdr_i.last;
 
   always_comb begin
-    for (int index = 0; index < Span; index++) begin
-      span[index] = window[instants[0].addr+WINDOW_ADDR_W'(index)];
+    // Pad the span to a power of two so that every lane's index stays inside it
+    for (int index = 0; index < SpanEntries; index++) begin
+      if (index < Span) begin
+        span[index] = window[instants[0].addr+WINDOW_ADDR_W'(index)];
+      end else begin
+        span[index] = '0;
+      end
     end
     for (int lane = 0; lane < LANES; lane++) begin
       offset[lane] = instants[lane].addr - instants[0].addr;
@@ -64,7 +71,7 @@ module bhr_jeq_interp
         if (tap < int'(instants[lane].zeros)) begin
           taps_d[lane][tap] = '0;
         end else begin
-          taps_d[lane][tap] = span[offset[lane][$clog2(Span)-1:0]+$clog2(Span)'(tap)];
+          taps_d[lane][tap] = span[offset[lane][SpanIndexWidth-1:0]+SpanIndexWidth'(tap)];
         end
       end
     end
