@@ -140,34 +140,37 @@ module bhr_jeq_intake
   always_comb begin
     jeq_sector_t [Depth-1:0] updated;
     logic [FillWidth-1:0] count;
+    logic [EntryWidth-1:0] newest;
 
     updated = queue_q;
     count   = fill_q;
+    newest  = tail;
 
-    // Add a beat to the sector being received
-    if (keep_beat && !first_q) begin
-      updated[tail].count = queue_q[tail].count + BeatSamples;
-      updated[tail].ended = s_last_i;
-    end
-
-    // Open a sector at its first beat
-    if (take) begin
-      updated[EntryWidth'(fill_q)] = '{
-          slot: slot_next_i,
-          base: wptr_q,
-          count: BeatSamples,
-          ended: s_last_i
-      };
-      count = fill_q + 1'b1;
-    end
-
-    // Drop the sector the timing unit has finished with
+    // Drop the closed sector first, so that a first beat in the same cycle can take its entry
     if (pop_i) begin
       for (int entry = 0; entry < Depth - 1; entry++) begin
         updated[entry] = updated[entry+1];
       end
       updated[Depth-1] = '0;
       count = count - 1'b1;
+      newest = newest - 1'b1;
+    end
+
+    // Add a beat to the sector being received
+    if (keep_beat && !first_q) begin
+      updated[newest].count = queue_q[tail].count + BeatSamples;
+      updated[newest].ended = s_last_i;
+    end
+
+    // Open a sector at its first beat
+    if (take) begin
+      updated[EntryWidth'(count)] = '{
+          slot: slot_next_i,
+          base: wptr_q,
+          count: BeatSamples,
+          ended: s_last_i
+      };
+      count = count + 1'b1;
     end
 
     queue_d = updated;
