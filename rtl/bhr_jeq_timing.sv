@@ -63,6 +63,7 @@ module bhr_jeq_timing
   typedef logic signed [SumWidth-1:0] position_t;
   typedef logic signed [IndexWidth-1:0] index_t;
   typedef offset_t [READERS-1:0][LANES-1:0] offsets_t;
+  typedef offset_t [READERS-1:0] reaches_t;
   typedef logic signed [ErrorWidth-1:0] error_t;
 
   // Constants of the sector being placed
@@ -94,6 +95,7 @@ module bhr_jeq_timing
     logic [PERIOD_W-1:0] period;
     logic [ADVANCE_W-1:0] advance;
     offsets_t offsets;
+    reaches_t reaches;
     logic clamp;
   } step_t;
 
@@ -141,6 +143,19 @@ module bhr_jeq_timing
       end
     end
     return offsets;
+  endfunction
+
+  // Offsets from t to the last tap of lane 3 in each delayed stream
+  function automatic reaches_t place_reaches(logic [PERIOD_W-1:0] period, sector_t constants);
+    reaches_t reaches;
+    for (int reader = 0; reader < READERS; reader++) begin
+      reaches[reader] = offset_t'(LANES * period) + offset_t'(
+          {(SKEW_W + 1)'(INTERP_TAPS - 1 - INTERP_LEAD), POS_FRAC'(0)});
+      if (reader == 1) begin
+        reaches[reader] = reaches[reader] + offset_t'({constants.r2_frac, (POS_FRAC - PHASE_W)'(0)});
+      end
+    end
+    return reaches;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -201,6 +216,7 @@ module bhr_jeq_timing
       step.advance = step.advance + jump_size;
     end
     step.offsets = place_offsets(step.period, constants);
+    step.reaches = place_reaches(step.period, constants);
     return step;
   endfunction
 
@@ -222,9 +238,11 @@ module bhr_jeq_timing
   logic [SLOT_W-1:0] prev_slot_q;
   logic [GROUP_W-1:0] prev_groups_q;
 
-  // Place the next group when both readers hold its last tap
+  // Place the next group when both delayed streams hold its last tap
   position_t [READERS-1:0][LANES-1:0] position;
   index_t [READERS-1:0][LANES-1:0] tap_index;
+  position_t [READERS-1:0] reach;
+  index_t [READERS-1:0] reach_index;
   logic [READERS-1:0] held;
   logic place, finish;
   logic signed [IndexWidth-1:0] count;
@@ -237,7 +255,9 @@ module bhr_jeq_timing
         position[reader][lane]  = SumWidth'({2'b00, t_q}) + SumWidth'(step_q.offsets[reader][lane]);
         tap_index[reader][lane] = IndexWidth'(position[reader][lane] >>> POS_FRAC);
       end
-      held[reader] = tap_index[reader][LANES-1] + LastTap < count;
+      reach[reader] = SumWidth'({2'b00, t_q}) + SumWidth'(step_q.reaches[reader]);
+      reach_index[reader] = IndexWidth'(reach[reader] >>> POS_FRAC);
+      held[reader] = reach_index[reader] < count;
     end
   end
 
@@ -514,6 +534,35 @@ module bhr_jeq_timing
   `BHR_ASSERT(
       LateMarkIdle_A,
       mark_valid_i && !mark_here && mark_slot_i == prev_slot_q |-> mark_due >= {1'b0, prev_groups_q})
+
+`ifndef SYNTHESIS
+  // Count the cycles from the placement of the zero-phase start's last group
+  // The jump must be ready by the earliest cycle in which group G_zps - 2 can be placed,
+  // because that placement derives the advance of group G_zps - 1.
+  localparam int unsigned JumpBudget = ZPS_APPLY - ZPS_FIRST - ZPS_GROUPS - 1;
+  localparam int unsigned WaitWidth = $clog2(JumpBudget + 1);
+  localparam logic [GROUP_W-1:0] ZpsLast = GROUP_W'(ZPS_FIRST + ZPS_GROUPS - 1);
+
+  logic jump_wait_q;
+  logic [WaitWidth-1:0] jump_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_wait_q   <= 1'b0;
+      jump_cycles_q <= '0;
+    end else if (start) begin
+      jump_wait_q <= 1'b0;
+    end else if (place && step_q.index == ZpsLast) begin
+      jump_wait_q   <= 1'b1;
+      jump_cycles_q <= WaitWidth'(1);
+    end else if (jump_wait_q && jump_cycles_q != WaitWidth'(JumpBudget)) begin
+      jump_cycles_q <= jump_cycles_q + 1'b1;
+    end
+  end
+
+  `BHR_ASSERT(JumpBudget_A, jump_wait_q && jump_cycles_q == WaitWidth'(JumpBudget) |-> jump_valid)
+`endif
+
   `BHR_COVER(SectorSwitch_C, finish && next_valid_i)
   `BHR_COVER(EmptySector_C, finish && step_q.index == '0)
   `BHR_COVER(Clamp_C, place && step_q.clamp)

@@ -20,7 +20,7 @@ module bhr_jeq_zps
     output logic [ADVANCE_W-1:0] jump_o
 );
 
-  // The sums of groups 0 to 3 stay below 2^16 in magnitude and the rotation grows them by less
+  // The sums of four groups stay below 2^16 in magnitude and the rotation grows them by less
   // than 2.33, so 20 bits hold every value of the 32-bit arithmetic.
   localparam int unsigned VectorWidth = 20;
   localparam int unsigned StepsPerStage = 2;
@@ -28,7 +28,8 @@ module bhr_jeq_zps
   localparam int unsigned SumWidth = YPD_W + 3;
   localparam int unsigned PhaseShift = ANGLE_W - 2 - PHASE_W;
   localparam int unsigned DiffWidth = ANGLE_W + 1;
-  localparam logic [GROUP_W-1:0] LastGroup = GROUP_W'(ZPS_GROUPS - 1);
+  localparam logic [GROUP_W-1:0] FirstGroup = GROUP_W'(ZPS_FIRST);
+  localparam logic [GROUP_W-1:0] LastGroup = GROUP_W'(ZPS_FIRST + ZPS_GROUPS - 1);
 
   typedef logic signed [VectorWidth-1:0] vector_t;
   typedef logic signed [ANGLE_W-1:0] angle_t;
@@ -93,12 +94,12 @@ module bhr_jeq_zps
     return next;
   endfunction
 
-  // Sum the preamble vector of groups 0 to 3
+  // Sum the preamble vector of groups 4 to 7
   logic take;
   logic signed [SumWidth-1:0] sum_x_q, sum_y_q, sum_x, sum_y;
 
   assign take = fir_hdr_i.valid && !fir_hdr_i.last && fir_hdr_i.slot == slot_i &&
-      fir_hdr_i.index <= LastGroup;
+      fir_hdr_i.index >= FirstGroup && fir_hdr_i.index <= LastGroup;
   assign sum_x = sum_x_q + SumWidth'(reduce(fir_y_i[0])) - SumWidth'(reduce(fir_y_i[2]));
   assign sum_y = sum_y_q + SumWidth'(reduce(fir_y_i[1])) - SumWidth'(reduce(fir_y_i[3]));
 
@@ -115,7 +116,7 @@ module bhr_jeq_zps
     end
   end
 
-  // Fold the target's vector at the start and the measured one after group 3
+  // Fold the target's vector at the start and the measured one after group 7
   logic launch_measured;
   vector_t target_x, target_y;
   rotor_t [  Stages:0] rotor_q;
@@ -201,7 +202,8 @@ module bhr_jeq_zps
   `BHR_ASSERT_KNOWN(FirValidKnown_A, fir_hdr_i.valid)
   `BHR_ASSERT(TargetFirst_A, own && done.measured |-> target_ready_q)
   `BHR_ASSERT(OneMeasure_A, own && done.measured |-> !jump_valid_q)
-  `BHR_ASSERT(GroupsInOrder_A, take |-> fir_hdr_i.index != '0 || sum_x_q == '0 && sum_y_q == '0)
+  `BHR_ASSERT(GroupsInOrder_A,
+              take |-> fir_hdr_i.index != FirstGroup || sum_x_q == '0 && sum_y_q == '0)
   for (genvar stage = 0; stage <= Stages; stage++) begin : gen_rotor_check
     `BHR_ASSERT(RotorFits_A,
                 rotor_q[stage].valid |-> rotor_q[stage].x >= 0 &&

@@ -85,6 +85,7 @@ module tb_jeq_timing;
   assign bus.dut_base = u_dut.base_q;
   assign bus.dut_read = u_dut.read;
   assign bus.dut_read_key = u_dut.read_key;
+  assign bus.dut_jump_valid = u_dut.jump_valid;
 
   // Generate the clock
   initial begin

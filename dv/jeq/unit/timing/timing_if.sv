@@ -64,5 +64,6 @@ interface timing_if
   logic [POS_W-1:0] dut_base;
   logic dut_read;
   logic [4:0] dut_read_key;
+  logic dut_jump_valid;
 
 endinterface

@@ -13,6 +13,7 @@ package timing_tb_pkg;
   localparam int DelayTrk = DELAY_TRK;
   localparam int DelayAcq = DELAY_ACQ;
   localparam int ZpsApply = ZPS_APPLY;
+  localparam int ZpsFirst = ZPS_FIRST;
   localparam int ZpsGroups = ZPS_GROUPS;
   localparam int AcqMin = ACQ_MIN;
   localparam int WindowDepth = WINDOW_DEPTH;
@@ -251,7 +252,7 @@ package timing_tb_pkg;
       step.clamp = step.freq_low || step.freq_high || step.advance_low || step.advance_high;
       if (placed == ZpsApply - 1) begin
         if (!phase_ready) begin
-          problem = "no zero-phase start before group 23";
+          problem = $sformatf("no zero-phase start before group %0d", ZpsApply - 1);
           return 1'b0;
         end
         step.jump = 1'b1;
@@ -269,11 +270,10 @@ package timing_tb_pkg;
       return (reader_position(step, lane, reader) >>> 16) - INTERP_LEAD - delay[reader];
     endfunction
 
-    // Both readers hold the group's last tap
+    // Both delayed streams hold the group's last tap
     function bit placeable(step_s step, longint count);
       for (int reader = 0; reader < READERS; reader++) begin
-        if ((reader_position(step, LANES - 1, reader) >>> 16) + 4 - delay[reader] >= count)
-          return 1'b0;
+        if ((reader_position(step, LANES - 1, reader) >>> 16) + 4 >= count) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -322,10 +322,10 @@ package timing_tb_pkg;
     // The equalized values of a group, as the FIR gives them
     function void take_y(int group, int values[LANES]);
       for (int k = 0; k < LANES; k++) y[4*group+k] = values[k];
-      if (group < ZpsGroups) begin
+      if (group >= ZpsFirst && group < ZpsFirst + ZpsGroups) begin
         zps_x += reduce(values[0]) - reduce(values[2]);
         zps_y += reduce(values[1]) - reduce(values[3]);
-        if (group == ZpsGroups - 1) zero_phase();
+        if (group == ZpsFirst + ZpsGroups - 1) zero_phase();
       end
       if (group >= ZpsApply && group < acq_end) begin
         longint sum;
@@ -485,6 +485,8 @@ package timing_tb_pkg;
     int empty_sectors;
     int max_queue;
     int max_held;
+    longint jump_wait_from;
+    int jump_latency;
     int lost_sectors;
     int resets;
     int u_checked;
@@ -512,6 +514,7 @@ package timing_tb_pkg;
       carry_valid = 1'b0;
       carry_freq = 0;
       expected.valid = 1'b0;
+      jump_wait_from = -1;
       cycle = 0;
       foreach (slot_busy[slot]) begin
         slot_busy[slot] = 1'b0;
@@ -570,10 +573,12 @@ package timing_tb_pkg;
       plan.lost = 1'b0;
       case (kind)
         "lock": begin
+          // Start from RATIO, because a carried term belongs to another sector's period
+          plan.cfg.ratio_written = 1'b1;
           // Register reset gains
           plan.cfg.kp_acq = 5'd4;
-          plan.cfg.ki_acq = 5'd3;
-          plan.cfg.kp_trk = 5'd6;
+          plan.cfg.ki_acq = 5'd4;
+          plan.cfg.kp_trk = 5'd5;
           plan.cfg.ki_trk = 5'd6;
         end
         "clamp": begin
@@ -610,6 +615,15 @@ package timing_tb_pkg;
           plan.beats = rng.chance(60) ? rng.range(1, 4) : rng.range(5, 40);
           plan.gap_percent = 0;
           plan.lost = rng.chance(15);
+          // One beat at the largest delays, which places no group
+          if (rng.chance(30)) begin
+            plan.beats = 1;
+            plan.cfg.r1_delay = SKEW_W'(63);
+            plan.cfg.r2_delay = SKEW_W'(63);
+          end else if (rng.chance(30)) begin
+            plan.cfg.r1_delay = SKEW_W'(rng.range(0, 63));
+            plan.cfg.r2_delay = SKEW_W'(rng.range(0, 63));
+          end
         end
         "skew": begin
           plan.cfg.r1_delay = SKEW_W'(rng.range(0, 63));
@@ -783,6 +797,19 @@ package timing_tb_pkg;
       end
     endfunction
 
+    // Cycles from the placement of the zero-phase start's last group to the jump
+    function void measure_jump();
+      if (bus.dut_start) jump_wait_from = -1;
+      if (jump_wait_from >= 0 && bus.dut_jump_valid) begin
+        if (int'(cycle - jump_wait_from) > jump_latency)
+          jump_latency = int'(cycle - jump_wait_from);
+        jump_wait_from = -1;
+      end
+      if (bus.dut_place && int'(bus.dut_index) == ZpsFirst + ZpsGroups - 1) begin
+        jump_wait_from = cycle;
+      end
+    endfunction
+
     // Start the model on the sector the unit takes next
     function void start_model(int position);
       sector_plan plan;
@@ -909,7 +936,9 @@ package timing_tb_pkg;
       end
 
       // Timing error against the nearest symbol over the last 16 acquisition groups
-      if (step.index >= model.acq_end - 16 && step.index < model.acq_end) begin
+      // Groups before the jump are left out, because their phase is still the channel's.
+      if (step.index >= model.acq_end - 16 && step.index >= ZpsApply &&
+          step.index < model.acq_end) begin
         for (int k = 0; k < LANES; k++) begin
           real offset;
           offset = model.plan.symbol_time(step.x[k]);
@@ -1250,6 +1279,7 @@ package timing_tb_pkg;
             if (!bus.dut_finish) fail("a sector starts while another is open");
           end
         end
+        measure_jump();
         if (bus.dut_place) check_place();
         else if (bus.dut_active && model != null && !bus.dut_finish) begin
           step_s step;
@@ -1282,11 +1312,14 @@ package timing_tb_pkg;
                carries_taken, carries_refused, max_queue, max_held);
       $display("lost sectors %0d, resets %0d, interpolated groups checked %0d", lost_sectors,
                resets, u_checked);
+      $display("jump ready up to %0d cycles after the placement of group %0d", jump_latency,
+               ZpsFirst + ZpsGroups - 1);
       $display("largest group phase error %0d (2^%0.2f)", largest_error, largest_error > 0 ? $ln
                (real'(largest_error)) / $ln(2.0) : 0.0);
       if (lock_count > 0) begin
-        $display("RMS timing error over the last 16 acquisition groups: %0.2f%% of a symbol",
-                 100.0 * $sqrt(lock_square / real'(lock_count)));
+        $display(
+            "RMS timing error over the last 16 acquisition groups after the jump: %0.2f%% of a symbol",
+            100.0 * $sqrt(lock_square / real'(lock_count)));
       end
     endtask
   endclass
