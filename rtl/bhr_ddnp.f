@@ -12,11 +12,13 @@ rtl/bhr_bmu_pattern.sv
 rtl/bhr_bmu.sv
 rtl/bhr_lane_acs.sv
 rtl/bhr_lane_llr.sv
+rtl/bhr_lane_ctrl.sv
 rtl/bhr_lane.sv
 rtl/bhr_merge_fifo.sv
 rtl/bhr_merge.sv
 rtl/bhr_rls_pp.sv
 rtl/bhr_rls_csa.sv
+rtl/bhr_prefix_add.sv
 rtl/bhr_rls_add.sv
 rtl/bhr_rls_delay.sv
 rtl/bhr_rls_recip.sv

@@ -19,8 +19,9 @@ package bhr_jeq_tb_pkg;
   localparam int FIFO_BEATS = 64;
   localparam int TAP_WAIT_LIMIT = 200;
 
-  // Slack of the testbench: a sector is reported and its slot freed this many cycles after its
-  // last beat has left at the latest
+  // Slack of the testbench: a sector's slot is freed, and the sector reported, this many cycles
+  // after its last beat has left at the latest
+  localparam int SLOT_LAG = 64;
   localparam int REPORT_LAG = 400;
   localparam int DRAIN_LIMIT = 200000;
 
@@ -73,7 +74,7 @@ package bhr_jeq_tb_pkg;
       32'h0010_2010,
       32'h0011_26E9,
       32'h0,
-      32'h0606_0304,
+      32'h0605_0404,
       32'h40,
       32'h0408,
       32'h0,
@@ -507,6 +508,7 @@ package bhr_jeq_tb_pkg;
         bins write_at_first_beat = {0};
         bins tap_write_at_first_beat = {1};
         bins clear_at_first_beat = {2};
+        bins status_clear_at_lost = {3};
         bins tap_wait = {4};
         bins ratio_between = {5};
         bins reset_mid_sector = {6};
@@ -753,7 +755,7 @@ package bhr_jeq_tb_pkg;
       foreach (sectors[i]) begin
         jeq_sector o = sectors[i];
         if (o.lost == 2 && !(o.closed && o.close_cycle <= cycle)) certain++;
-        if (o.lost != 1 && !(o.closed && o.close_cycle < cycle - REPORT_LAG)) possible++;
+        if (o.lost != 1 && !(o.closed && o.close_cycle < cycle - SLOT_LAG)) possible++;
         if (o.lost != 1 && !o.closed && o.low_at_first < oldest_low) oldest_low = o.low_at_first;
       end
       s.low_ref = oldest_low;
@@ -937,7 +939,7 @@ package bhr_jeq_tb_pkg;
           error($sformatf("%s: overflow in a sector without data symbols", where));
         if (b > total)
           error($sformatf("%s: overflow closing beat after %0d data beats", where, total));
-        if (low_total - s.low_ref < FIFO_BEATS)
+        if (low_total - s.low_ref <= FIFO_BEATS)
           error($sformatf("%s: overflow after only %0d stalled cycles", where, low_total - s.low_ref
                 ));
         return;
@@ -1462,6 +1464,7 @@ package bhr_jeq_tb_pkg;
     bit tap_write_waiting;
     longint ready_cycles;
     longint taken_beats;
+    longint release_cycle;
 
     function new(virtual bhr_jeq_tb_if vif, jeq_env env, jeq_scoreboard scoreboard);
       this.vif = vif;
@@ -1483,10 +1486,14 @@ package bhr_jeq_tb_pkg;
       bit in_reset;
       env.s_taken = 0;
       if (vif.rst_ni !== 1'b1) begin
-        if (high_run != 0 || cycle == 1) scoreboard.reset_state(cycle);
+        if (high_run != 0 || cycle == 1) begin
+          scoreboard.info("reset");
+          scoreboard.reset_state(cycle);
+        end
         high_run = 0;
       end
       in_reset = vif.rst_ni !== 1'b1 || high_run < RESET_GUARD_CYCLES;
+      if (vif.rst_ni === 1'b1 && high_run == RESET_GUARD_CYCLES) release_cycle = cycle;
       if (vif.rst_ni === 1'b1) high_run++;
       env.in_reset = in_reset;
 
@@ -2134,6 +2141,29 @@ package bhr_jeq_tb_pkg;
     endtask
   endclass
 
+  // Single LMS updates: a few data symbols in a long sector, from reset, with the taps read back
+  class jeq_test_lms_steps extends jeq_test;
+    virtual task body();
+      int lengths[] = '{1, 2, 4, 5, 9};
+      logic [31:0] lms[] = '{32'h0000_0400, 32'h0000_0004, 32'h0000_0900, 32'h0000_0C02};
+      logic [31:0] data;
+      min_sectors = 20;
+      foreach (lms[m]) begin
+        foreach (lengths[i]) begin
+          jeq_plan p;
+          env.apply_reset(3);
+          env.program_common(lengths[i]);
+          env.write(RegLms, lms[m]);
+          p = env.plan();
+          p.data_bits = 300;
+          env.send_plan(p);
+          env.drain();
+          for (int t = 0; t < NUM_TAPS; t++) env.read(RegTap + 4 * t, data);
+        end
+      end
+    endtask
+  endclass
+
   // Register map, reset values, errors, strobes, sticky flags, counters and their clear
   class jeq_test_registers extends jeq_test;
     // Post a write so that it completes in the cycle of the next stimulus's first beat
@@ -2214,12 +2244,32 @@ package bhr_jeq_tb_pkg;
       env.read(RegSectorCount, data);
       if (data != 0) env.scoreboard.error("a clear in the cycle of a first beat left a count");
       env.read_all();
+
+      // Hold 16 slots behind a stall, then lose sectors in the cycle of a STATUS clear and of a
+      // counter clear
+      env.sink.hold(3000);
+      for (int i = 0; i < SLOTS; i++) env.send_noise(1);
+      env.wait_sent();
+      write_at_first_beat(RegStatus, 32'h0000_0002, jeq_channel::noise_gate(
+                          env.take_tag(), 1, env.prng), 3);
+      env.read(RegStatus, data);
+      if (!data[StatusLost]) env.scoreboard.error("a clear in the cycle of a loss cleared LOST");
+      write_at_first_beat(RegCmd, 32'h1, jeq_channel::noise_gate(env.take_tag(), 1, env.prng), 2);
+      env.read(RegLostCount, data);
+      env.read(RegSectorCount, data);
+      if (env.scoreboard.lost_seen < 2)
+        env.scoreboard.error("the sectors behind the stall were kept");
+      env.drain();
+      env.read_all();
     endtask
   endclass
 
   // Reset in the middle of a sector, with an access and a beat in the first cycle after it
   class jeq_test_reset_mid extends jeq_test;
     virtual task body();
+      jeq_apb_item read_item;
+      bit held;
+      int held_count;
       min_sectors = 4;
       env.program_common(600);
       for (int i = 0; i < 3; i++) begin
@@ -2231,16 +2281,31 @@ package bhr_jeq_tb_pkg;
         env.vif.rst_ni <= 0;
         env.coverage.sample_meeting(6);
         @(negedge env.vif.clk_i);
-        void'(env.apb.post(0, RegSectorCount, 0));
+        read_item = env.apb.post(0, RegSectorCount, 0);
         void'(env.apb.post(1, RegSyncPattern, 32'h0000_B38F));
         env.wait_cycles(env.prng.range(1, 4));
+        held = env.source.presenting;
         env.vif.rst_ni <= 1;
         env.wait_cycles(RESET_GUARD_CYCLES + 1);
         env.coverage.sample_meeting(7);
         env.program_common(600);
         env.wait_sent();
         env.drain();
+
+        // The waiting access and the held beat both complete in the first cycle after reset
+        if (read_item.complete_cycle != env.monitor.release_cycle)
+          env.scoreboard.error($sformatf(
+                               "the access waiting through reset completed in cycle %0d, not %0d",
+                               read_item.complete_cycle,
+                               env.monitor.release_cycle
+                               ));
+        if (held && (env.scoreboard.sectors.size() == 0 ||
+                     env.scoreboard.sectors[0].first_cycle != env.monitor.release_cycle))
+          env.scoreboard.error(
+              "the beat held through reset was not taken in the first cycle after it");
+        held_count += held;
       end
+      if (held_count == 0) env.scoreboard.error("no beat was held through a reset");
       env.send_plan(env.plan());
       env.send_plan(env.plan());
     endtask
@@ -2330,6 +2395,7 @@ package bhr_jeq_tb_pkg;
       jeq_test_mode_switch mode_switch;
       jeq_test_asym_targets asym_targets;
       jeq_test_registers registers;
+      jeq_test_lms_steps lms_steps;
       jeq_test_reset_mid reset_mid;
       jeq_test_random random;
       case (name)
@@ -2388,6 +2454,10 @@ package bhr_jeq_tb_pkg;
         "asym_targets": begin
           asym_targets = new();
           return asym_targets;
+        end
+        "lms_steps": begin
+          lms_steps = new();
+          return lms_steps;
         end
         "registers": begin
           registers = new();
