@@ -55,7 +55,7 @@ module bhr_jeq_intake
 
   // The input waits only while the synchronized reset holds the block.
   assign s_ready_o = rst_ni;
-  assign accept = s_valid_i;
+  assign accept = s_valid_i && s_ready_o;
   assign first_beat = accept && first_q;
   assign take = first_beat && slot_free_i;
   assign keep_beat = accept && (first_q ? slot_free_i : !drop_q);

@@ -1234,9 +1234,23 @@ package timing_tb_pkg;
       end
       resets++;
       repeat (cycles) begin
+        // Offer beats, which the intake must refuse in reset
+        bus.s_valid = rng.chance(50);
+        bus.s_last = rng.chance(50);
+        bus.slot_free = rng.chance(50);
+        #1;
+        if (bus.s_ready !== 1'b0 || bus.take !== 1'b0 || bus.lost !== 1'b0) begin
+          fail($sformatf(
+               "the intake answers a beat in reset: ready %b take %b lost %b",
+               bus.s_ready,
+               bus.take,
+               bus.lost
+               ));
+        end
         @(negedge bus.clk_i);
         cycle++;
       end
+      idle_inputs();
       bus.rst_ni = 1'b1;
     endtask
 
