@@ -43,7 +43,9 @@ Windows and the sector queue
 
 Both windows are written at the same address, four samples a beat, so a sector occupies the same addresses in both. A sector's entry holds its slot, the window address of its first sample (``base``), the number of samples received per reader (``count``) and whether its last beat has arrived (``ended``). The entry is pushed at the first beat and updated at every later beat. All three fields change at the end of the beat's cycle, together with the window write, so the timing unit never sees a count whose samples are not yet written. Beats of a lost sector change neither the windows nor the queue.
 
-The queue holds four sectors. The timing unit closes a sector that cannot place a group in one cycle and starts the next one in the same cycle, so one-beat sectors arriving back to back are taken at one a cycle. Note that a short sector with large reader delays places groups from the delayed zeros alone (a one-beat sector with both delays at 63 has about 14 groups), and a run of such sectors back to back can overflow the queue. The assertion ``QueueRoom_A`` fires in that case.
+The queue holds four sectors. A pop frees its entry before a first beat in the same cycle takes one. The timing unit closes a sector that cannot place a group in one cycle and starts the next one in the same cycle, so one-beat sectors arriving back to back are taken at one a cycle. A group is placed only when both delayed streams hold its last tap, and each delayed stream ends with the raw stream, so a sector of k beats places at most k - 2 groups whatever the reader delays, and a one-beat sector places none. The timing unit therefore spends at most k cycles on a sector of k beats and keeps up with any sequence of sectors. The unit tests never hold more than two. ``QueueRoom_A`` checks the room at every first beat.
+
+The oldest raw sample that a group reads is n_r - 3 - S_r, while its placement waits for count_r to pass n_r + 4 of lane 3, so a delay of S_r keeps S_r more samples in the windows. With both delays at 63 the unit tests hold at most 84 samples, against the 124 that a beat may find held, which ``NoOverwrite_A`` checks.
 
 Assertions
 ----------
