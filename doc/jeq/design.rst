@@ -118,7 +118,7 @@ The loop and LMS delays are counted in groups. A result of group g waits in a qu
      - 6 (with D - 4 = 20 in all)
    * - placement to acquisition phase error into the NCO
      - 14 (D_acq)
-   * - placement of group 3 to the jump, before group 23 is placed
+   * - placement of group 7 to the jump, before group 27 is placed
      - 20
    * - Viterbi output of group g to the taps of group g + D_lms
      - within D_lms
