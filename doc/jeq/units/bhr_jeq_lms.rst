@@ -55,7 +55,7 @@ When group m of a sector with m >= D_lms - 1 is on ``hdr_i``, the step of group 
 Gradients
 ---------
 
-The history of u holds 32 groups in four banks, group x in bank x mod 4 at row (x / 4) mod 8, one bank per lane of the group index. An error record waits in a queue of 16 entries and is launched into four stages, each moving when the next has room:
+The history of u holds 32 groups in four banks, group x in bank x mod 4 at row (x / 4) mod 8, one bank per lane of the group index. An error record waits in a queue of 16 entries and is launched into four stages, each moving when the next has room. A record that finds the queue empty is launched from ``err_i`` in its own cycle.
 
 .. list-table::
    :header-rows: 1
@@ -74,6 +74,8 @@ The history of u holds 32 groups in four banks, group x in bank x mod 4 at row (
 
 Within a sector the group being written is 5 to 22 groups ahead of the groups read, so a read never meets the write. A record whose sector has already ended at the FIR is dropped at the queue head without a read, and a step is dropped in stage 4 when its sector ends, because the next sector in the history could overwrite its rows.
 
+The error record of group h must be on ``err_i`` at most 11 cycles after group h + 4 was on ``hdr_i``, because the step then reaches stage 4 four cycles later, and group h + 19 comes 15 groups after h + 4 at the earliest.
+
 .. list-table:: Budget of D_lms = 20 groups
    :header-rows: 1
 
@@ -86,9 +88,9 @@ Within a sector the group being written is 5 to 22 groups ahead of the groups re
    * - error record to the step in stage 4
      - 4
    * - in all, against the 15 groups from h + 4 to h + 19
-     - 14
+     - 14, one cycle to spare
 
-``UpdateOnTime_A`` checks that the step of group m - 19 is in stage 4 when group m is on ``hdr_i``.
+``UpdateOnTime_A`` checks that the step of group m - 19 is in stage 4 when group m is on ``hdr_i``. The testbench hands each error record 11 cycles after its group + 4, and a run at 12 cycles fails this assertion.
 
 Assertions
 ----------
