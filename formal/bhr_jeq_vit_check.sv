@@ -59,10 +59,9 @@ module bhr_jeq_vit_check
     for (int unsigned state = 0; state < STATES; state++) begin
       for (int unsigned low = 0; low < STATES; low++) begin
         for (int unsigned high = low + 1; high < STATES; high++) begin
-          gap[state][pair_index(low, high)] = GapWidth'(branch_i[high][state]) -
-              GapWidth'(branch_i[low][state]) + GapWidth'(1);
-          start_beats[state][pair_index(low, high)] = branch_i[low][state] <=
-              branch_i[high][state];
+          gap[state][pair_index(low, high)] =
+              GapWidth'(branch_i[high][state]) - GapWidth'(branch_i[low][state]) + GapWidth'(1);
+          start_beats[state][pair_index(low, high)] = branch_i[low][state] <= branch_i[high][state];
         end
       end
     end
@@ -144,16 +143,24 @@ module bhr_jeq_vit_check
       for (int unsigned other = 0; other < STATES; other++) begin
         logic [MetricWidth-1:0] modular;
         modular = metric[state] - metric[other];
-        spread_within &= $signed(modular) <= SpreadBound && $signed(modular) >= -SpreadBound;
-        spread_at_bound |= $signed(modular) == SpreadBound;
+        spread_within &= int'($signed(
+            modular
+        )) <= SpreadBound && int'($signed(
+            modular
+        )) >= -SpreadBound;
+        spread_at_bound |= int'($signed(modular)) == SpreadBound;
       end
       for (int unsigned source = 0; source < STATES; source++) begin
         for (int unsigned other = 0; other < STATES; other++) begin
           logic [MetricWidth-1:0] modular;
           modular = metric[source] + MetricWidth'(branch_i[source][state]) - metric[other] -
               MetricWidth'(branch_i[other][state]);
-          compare_within &= $signed(modular) <= CompareBound && $signed(modular) >= -CompareBound;
-          compare_at_bound |= $signed(modular) == CompareBound;
+          compare_within &= int'($signed(
+              modular
+          )) <= CompareBound && int'($signed(
+              modular
+          )) >= -CompareBound;
+          compare_at_bound |= int'($signed(modular)) == CompareBound;
         end
       end
     end
