@@ -47,6 +47,7 @@ bench_modules = $(call list_modules,$(call bench_rtl_list,$(1)))
 
 # Run settings
 BUILD := build
+
 SEED ?= 1
 TEST_TIMEOUT ?= 600
 JOBS ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
@@ -56,7 +57,7 @@ ACCURACY_ARGS ?=
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= bhr_ingress_intake bhr_ingress_sched bhr_ingress_reader bhr_ingress_stream \
-  bhr_bmu_pattern bhr_lane bhr_lane_llr bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
+  bhr_bmu_pattern bhr_lane_ctrl bhr_lane_llr bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
   bhr_coef_conv bhr_coef_init bhr_coef_status bhr_csr bhr_csr_quality bhr_rls bhr_rls_cand \
   bhr_rls_issue bhr_rls_math bhr_rls_gain bhr_rls_recip
 MUTANT_JOBS ?= $(JOBS)
@@ -65,12 +66,12 @@ MUTANT_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 include dv/unit.mk
-# The equalizer's lists add entries of the same form to JEQ_TESTS and JEQ_UNIT_TESTS. They are
-# optional only while the block is being built.
+# The equalizer's lists add entries of the same form to JEQ_TESTS and JEQ_UNIT_TESTS. The
+# top-level list is optional only while its testbench is being built.
 JEQ_TESTS :=
 JEQ_UNIT_TESTS :=
 -include dv/jeq/tests.mk
--include dv/jeq/unit.mk
+include dv/jeq/unit.mk
 
 ifeq ($(filter $(SIM),$(SIMULATORS)),)
 $(error SIM=$(SIM) is not one of: $(SIMULATORS))
@@ -277,6 +278,14 @@ COVERAGE_UNHIT := dv/coverage_unhit.txt
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? 3 : $(JOBS) )))
 RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
 COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
+# The BMU's lines and branches are measured in tb_bmu alone. Its instances in tb_top and tb_lane
+# are built without coverage points, because their counters made these two builds take most of
+# the time of make coverage.
+COVERAGE_CONFIG_tb_top := dv/coverage_bmu_off.vlt
+COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
+# Design files that carry no points: the packages, the top level, which only connects its units,
+# and the RAM wrapper, whose every instance is a macro model
+COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/bhr_ddnp.sv rtl/lib/bhr_ram_1r1w.sv
 
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
@@ -289,9 +298,13 @@ coverage:
 	$(call coverage_report_cmd,$(COVERAGE_DIR)/annotated,$(COVERAGE_DIR)/merged.dat,$(strip \
 	  $(COVERAGE_DIR)/coverage.info),$${data[@]}) > $(COVERAGE_DIR)/annotate.log 2>&1 || { \
 	  cat $(COVERAGE_DIR)/annotate.log; echo "verilator_coverage failed"; exit 1; }; \
+	$(call coverage_lcov_cmd,$(COVERAGE_DIR)/coverage.info,$(COVERAGE_DIR)/design.info,$(strip \
+	  $(COVERAGE_DIR)/lcov_list.txt),$(COVERAGE_DIR)/lcov_summary.txt,$(RTL_SOURCES)) || { \
+	  cat $(COVERAGE_DIR)/design.info.log $(COVERAGE_DIR)/lcov_*.txt; echo "lcov failed"; exit 1; }; \
 	set -o pipefail; $(call coverage_summary_cmd,$(COVERAGE_DIR)/merged.dat,$(strip \
 	  $(COVERAGE_EXCLUSIONS)),$(RTL_SOURCES),$(COVERAGE_LIMIT),$(COVERAGE_UNHIT),$(strip \
-	  $(COVERAGE_BENCHES))) | tee $(COVERAGE_DIR)/summary.txt || status=1; \
+	  $(COVERAGE_BENCHES)),$(COVERAGE_DIR)/lcov_list.txt,$(COVERAGE_DIR)/lcov_summary.txt,$(strip \
+	  $(COVERAGE_NO_POINTS))) | tee $(COVERAGE_DIR)/summary.txt || status=1; \
 	echo "Summary in $(COVERAGE_DIR)/summary.txt, annotated sources in $(COVERAGE_DIR)/annotated"; \
 	exit $$status
 
@@ -409,8 +422,8 @@ formal-sim:
 # Each unit of the layout list is proved against its RTL from the routed netlist of make pnr. A
 # list entry is a module with its parameters after a colon, separated by commas.
 EQUIV_LIST ?= $(if $(PNR_LIST),$(PNR_LIST),bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 \
-  bhr_lane_acs:BACKWARD=1 bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress \
-  bhr_bmu:PATTERNS=16 bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
+  bhr_lane_acs:BACKWARD=1 bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_lane_ctrl \
+  bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
 EQUIV_ROOT := $(BUILD)/equiv
 EQUIV_LAYOUT_ROOT ?= $(BUILD)/pnr
 UNIT ?=
@@ -539,8 +552,8 @@ gatereset: gate-netlist
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_BLACKBOXES ?=
 DDNP_SYNTH_UNITS := ingress=bhr_ingress lane=bhr_lane bmu=bhr_bmu pattern=bhr_bmu_pattern \
-  lane_acs=bhr_lane_acs lane_llr=bhr_lane_llr merge=bhr_merge rls=bhr_rls rls_math=bhr_rls_math \
-  coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
+  lane_acs=bhr_lane_acs lane_llr=bhr_lane_llr lane_ctrl=bhr_lane_ctrl merge=bhr_merge rls=bhr_rls \
+  rls_math=bhr_rls_math coef=bhr_coef coef_conv=bhr_coef_conv csr=bhr_csr
 # The equalizer's units; one of them given as TOP is built whole
 JEQ_SYNTH_UNITS := intake=bhr_jeq_intake timing=bhr_jeq_timing interp=bhr_jeq_interp \
   fir=bhr_jeq_fir vit=bhr_jeq_vit lms=bhr_jeq_lms frame=bhr_jeq_frame cfg=bhr_jeq_cfg \
@@ -569,9 +582,10 @@ synth: $(RTL_LIST)
 # a module with its parameters after a colon, separated by commas.
 # Parts come before the layouts that place them.
 PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 \
-  bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef \
-  bhr_rls_gain bhr_rls_pupdate bhr_rls
+  bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_lane_ctrl bhr_ingress bhr_bmu:PATTERNS=16 \
+  bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls
 PNR_ROOT := $(BUILD)/pnr
+# The specification's size past which a unit may be laid out reduced or in parts
 PNR_CELL_LIMIT := 40000
 UNIT ?=
 PARAMS ?=
@@ -588,10 +602,16 @@ PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(UNIT)/base
 # merge the GDS again. The flow reads no parameters, so they are dropped from the instances of
 # the parts, whose values are the defaults.
 PNR_PARTS_bhr_rls := bhr_rls_gain bhr_rls_pupdate
+
+# Units whose inputs drive macro pins directly, with the hold buffers allowed after the clock
+# tree, in percent of the cells. The alpha write data of the lane control reaches its macros
+# from the input pins.
+PNR_HOLD_BUFFERS_bhr_lane_ctrl := 60
 PNR_PART_UNITS := $(sort $(foreach unit,$(PNR_LIST),$(PNR_PARTS_$(unit))))
 PNR_PARTS = $(PNR_PARTS_$(UNIT))
 part_results = $(PNR_ROOT)/$(1)/results/asap7/$(1)/base
 PNR_FLOW_VARS = $(if $(filter $(UNIT),$(PNR_PART_UNITS)),LAYOUT_ROLE=part) \
+  $(if $(PNR_HOLD_BUFFERS_$(UNIT)),HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS_$(UNIT))) \
   $(if $(PNR_PARTS),PART_LEFS='$(foreach part,$(PNR_PARTS),$(abspath \
   $(call part_results,$(part)))/$(part).lef)' PART_WC_LIBS='$(foreach part,$(PNR_PARTS),$(abspath \
   $(call part_results,$(part)))/$(part)_WC.lib)' PART_BC_LIBS='$(foreach part,$(PNR_PARTS),$(abspath \
@@ -627,7 +647,8 @@ else
 	  echo "make pnr: no cell count in $(PNR_DIR)/synth/summary.rpt"; exit 1; fi; \
 	echo "$(UNIT) synthesized to $$cells cells"; \
 	if [ $$cells -gt $(PNR_CELL_LIMIT) ]; then \
-	  echo "make pnr: $(UNIT) is past the layout limit of $(PNR_CELL_LIMIT) cells"; exit 1; fi
+	  echo "Note: $(UNIT) is past $(PNR_CELL_LIMIT) cells, the size past which a unit may be" \
+	    "laid out reduced or in parts, and is laid out whole"; fi
 	@cp $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
 	@if [ -n "$(PNR_PARTS)" ]; then \
 	  sed -E -i 's/^( *)($(subst $(space),|,$(strip $(PNR_PARTS)))) #\(.*\) ([^ ]+ \()$$/\1\2 \3/' \
