@@ -345,9 +345,13 @@ module bhr_jeq_lms_grad
     end
   end
 
-  `BHR_ASSERT(
-      ErrInOrder_A,
-      err_i.hdr.valid && err_seen_q && err_i.hdr.slot == err_slot_q |-> err_i.hdr.index == err_next_q)
+  // A record of group 0 starts a sector, also in the slot of the last record seen, because the
+  // sectors between the two may have had no decided group.
+  logic err_continues;
+  assign err_continues = err_i.hdr.valid && err_seen_q && err_i.hdr.slot == err_slot_q &&
+      err_i.hdr.index != '0;
+
+  `BHR_ASSERT(ErrInOrder_A, err_continues |-> err_i.hdr.index == err_next_q)
   `BHR_ASSERT(
       ErrNewSectorAtZero_A,
       err_i.hdr.valid && (!err_seen_q || err_i.hdr.slot != err_slot_q) |-> err_i.hdr.index == '0)
