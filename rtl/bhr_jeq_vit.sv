@@ -170,8 +170,8 @@ module bhr_jeq_vit
   assign decide_now = control_valid_q[DecideStage] && decide.group && decide.decides;
   // Count an end record as passed when it reaches the loop, one stage ahead of the decisions
   // Every group of its sector has stepped by then, and the last decision is written in that
-  // cycle at the latest, so the flush can start in the next. Starting a cycle later would make the next
-  // sector's first decision wait behind the end record.
+  // cycle at the latest, so the flush can start in the next. Starting a cycle later would make
+  // the next sector's first decision wait behind the end record.
   assign end_passed = control_valid_q[LoopStage] && loop.ends;
 
   always_comb begin
@@ -300,17 +300,22 @@ module bhr_jeq_vit
     end
   end
 
-  `BHR_ASSERT(
-      OutputInOrder_A,
-      decision_q.hdr.valid && out_open_q |-> decision_q.hdr.slot == out_slot_q && decision_q.hdr.index == out_next_q)
+  logic out_continues;
+  assign out_continues = decision_q.hdr.slot == out_slot_q && decision_q.hdr.index == out_next_q;
+
+  `BHR_ASSERT(OutputInOrder_A, decision_q.hdr.valid && out_open_q |-> out_continues)
   `BHR_ASSERT(
       OutputStartsSector_A,
       decision_q.hdr.valid && !out_open_q && !decision_q.hdr.last |-> decision_q.hdr.index == '0)
   `BHR_ASSERT(DecidedAreGroups_A,
               decision_q.hdr.valid && decision_q.decided |-> !decision_q.hdr.last)
-  `BHR_ASSERT(
-      DecisionTargetIndex_A,
-      decide_now |-> queue_q[decide.decided_ptr].hdr.index + GROUP_W'(DECISION_GROUPS) == queue_q[decide.decided_ptr+queue_ptr_t'(DECISION_GROUPS)].hdr.index)
+  logic [GROUP_W-1:0] decided_index;
+  logic [GROUP_W-1:0] deciding_index;
+  assign decided_index  = queue_q[decide.decided_ptr].hdr.index;
+  assign deciding_index = queue_q[decide.decided_ptr+queue_ptr_t'(DECISION_GROUPS)].hdr.index;
+
+  `BHR_ASSERT(DecisionTargetIndex_A,
+              decide_now |-> decided_index + GROUP_W'(DECISION_GROUPS) == deciding_index)
 `endif
 
 endmodule
