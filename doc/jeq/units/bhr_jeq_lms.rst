@@ -92,6 +92,11 @@ The error record of group h must be on ``err_i`` at most 11 cycles after group h
 
 ``UpdateOnTime_A`` checks that the step of group m - 19 is in stage 4 when group m is on ``hdr_i``. The testbench hands each error record 11 cycles after its group + 4, and a run at 12 cycles fails this assertion.
 
+Synthesis
+---------
+
+Synthesized alone at 1,562 ps (``make synth TOP=bhr_jeq_lms``, ASAP7 RVT cells at the slow corner), the unit has 65,754 cells, 9,095 of them registers, and a worst setup slack of +74 ps, on the path from ``hdr_i`` through the due compare into the tap registers. The longest internal path, 1,284 ps by the layout estimate, runs through the products and sums of the gradient stage.
+
 Assertions
 ----------
 

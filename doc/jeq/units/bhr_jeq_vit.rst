@@ -75,6 +75,11 @@ Decision queue
 
 Every record enters a queue of 16 entries at the input, so y, o and the end state wait there rather than in the pipeline. A group of index 4 or more decides the group four entries before it, because a sector's groups are contiguous in the queue. The head leaves when it is decided, when it is decided in this cycle, or when an end record has passed stage 2. By then every group of that sector has stepped and its last decision is written, and starting the flush there keeps the next sector's first decision from waiting behind the end record, so the latency of every decision stays at four cycles. End records pass in order, so a passed end record is always the head's own, and any group still undecided then is one of the sector's last four. ``QueueRoom_A`` checks that a record always finds room. In the testbench the queue held at most seven records, and the testbench checks the latency of every decision.
 
+Synthesis
+---------
+
+Synthesized alone at 1,562 ps (``make synth TOP=bhr_jeq_vit``, ASAP7 RVT cells at the slow corner), the unit has 30,681 cells, 3,780 of them registers, and a worst setup slack of +142 ps, on the path from ``y_i`` into the symbol costs. The longest internal path, 1,090 ps by the layout estimate, runs from the symbol costs through the path sums and their minima into the branch-cost differences. The metric loop took 702 ps when it was the longest path, in the first build with more pipeline stages, and its endpoints are no longer among the thousand worst.
+
 Assertions
 ----------
 
