@@ -38,7 +38,3 @@ JEQ_TESTS += \
   jeq_registers_frozen:tb_jeq:+TEST=registers,+SEED=715,+FREEZE \
   jeq_reset_mid_frozen:tb_jeq:+TEST=reset_mid,+SEED=716,+FREEZE \
   jeq_random_frozen:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60,+FREEZE
-
-# Open failures on the current RTL: the LMS's check of its error records takes a sector for the
-# one before it when a slot comes back after lost sectors, with no record in between.
-KNOWN_ISSUE_TESTS += jeq_stall_lost jeq_stall_lost_frozen
