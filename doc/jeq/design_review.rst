@@ -37,3 +37,19 @@ The equalizer's plan was reviewed before its RTL was written, by a reviewer who 
      - high
      - Closing records have their own queue of 16 slots, one taken at each first beat. A sector that starts while all are held is lost whole, with a sticky flag and a counter, and the specification gives the stall length from which this can happen.
      - ``jeq_stall_lost`` (stalls of 63 to 66 and 3,000 cycles during the data with one-beat gates arriving), ``jeq_random``
+   * - E6
+     - Found while the timing loop was built. With both reader delays at 63, a delayed stream that ran on past the end of the raw stream let a one-beat read gate place about 14 groups. Read gates of one beat back to back then place more groups than they bring beats, so the loop falls behind the input without bound and the sector queue overflows.
+     - high
+     - Each delayed stream ends with its raw stream, and a group is placed only when both delayed streams hold its last tap. The delayed reader's last raw samples are not used, so the delay goes on the reader that leads.
+     - ``jeq_skew`` and the timing unit's ``jeq_timing_short`` (one-beat gates with both delays at 63)
+   * - E7
+     - Found by the loop study. The zero-phase estimate over groups 0 to 3 reads the zeros that the interpolator and the FIR hold before a sector, which pulls the jump early by up to 0.25 T on the asymmetric targets.
+     - medium
+     - The estimate sums groups 4 to 7 and the jump is taken before group 28, within the same 20-cycle budget.
+     - ``make jeq-study`` (*Equalizer loop study*, section *Zero-phase start*), ``jeq_mode_switch``, the timing unit's ``jeq_timing_lock``
+   * - E8
+     - Found by the loop study. With 14 groups of acquisition delay, a proportional-integral loop stays stable only with gains far too small to remove a 0.2% frequency offset within a 256-bit preamble, so the acquisition target cannot be met for a sector that starts from the programmed ratio.
+     - high
+     - No change to the loop. The frequency term carried from the previous sector removes the offset of a track, and the miss for a sector without a carried term is listed in the known issues of the README.
+     - ``make jeq-accuracy``, ``make jeq-accuracy-long``, ``make jeq-study``
+
