@@ -66,8 +66,16 @@ sim_fail_re_verilator := %(Error|Fatal)
 
 # Coverage merge and annotation
 # Arguments: annotation folder, merged data file, info file, data files.
+# The info file for lcov is written from a copy of the merged data that keeps the line and branch
+# points only, without the instance and the parameter set in their names, so that every point of
+# a module is counted once over all its instances and testbenches. With a point for each instance,
+# every arm of a module built more than once is a branch of its own in the info file, and the
+# partial product adder of the RLS multipliers, whose top carries only some instances reach,
+# stood at 76% of its branches.
 coverage_report_cmd = $(VERILATOR_COVERAGE) --annotate $(1) --annotate-all --annotate-min 1 \
-  --write $(2) --write-info $(3) $(4)
+  --write $(2) $(4) && awk '/^C / { if ($$0 ~ /\001t\002(user|covergroup)\001/) next; \
+  gsub(/\001(h|page)\002[^\001\047]*/, "") } { print }' $(2) > $(3:.info=.dat) \
+  && $(VERILATOR_COVERAGE) --write-info $(3) $(3:.info=.dat)
 
 # Per-file and total line and branch figures of the design files
 # Arguments: info file, design info file, list file, totals file, design files.
