@@ -113,7 +113,7 @@ help:
 	@echo "  test        every test of dv/tests.mk, dv/unit.mk and dv/jeq/*.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  regress     the all-features regression on SEEDS seeds from REGRESS_FIRST_SEED"
-	@echo "  coverage    the tests under Verilator: lines, branches and cover points of the design"
+	@echo "  coverage    the detector's tests under Verilator: lines, branches and cover points"
 	@echo "  formal      the proofs of formal/*.sby but those named *_full, then their harnesses"
 	@echo "  formal-full every proof of formal/*.sby, then the harnesses (not in CI)"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
@@ -268,16 +268,19 @@ regress: $(RTL_LIST)
 	@$(call summarize,$(REGRESS_NAMES))
 
 # Coverage
-# Every test runs, and the figures are written even when one fails, but the target then fails.
-# Stale exclusions stop the target before the tests, because they would hide other lines.
+# Every test of the detector runs, and the figures are written even when one fails, but the target
+# then fails. Stale exclusions stop the target before the tests, because they would hide other
+# lines. The equalizer's tests and files are not part of these figures.
 COVERAGE_LIMIT ?= 90
 COVERAGE_UNHIT := dv/coverage_unhit.txt
 # Build at most three coverage testbenches at once. The simulator needs up to 4.6 GB for tb_top
 # alone and the compiler up to 3 GB for each of its pieces, and six builds at once ran out of
 # 23 GB of memory.
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? 3 : $(JOBS) )))
-RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
-COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
+COVERAGE_TESTS := $(foreach test,$(TESTS) $(UNIT_TESTS),$(call test_name,$(test)))
+RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(DDNP_RTL_LIST) 2>/dev/null))
+COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' --exclude-dir=jeq \
+  covergroup dv)
 # The BMU's lines and branches are measured in tb_bmu alone. Its instances in tb_top and tb_lane
 # are built without coverage points, because their counters made these two builds take most of
 # the time of make coverage.
@@ -287,11 +290,20 @@ COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
 # and the RAM wrapper, whose every instance is a macro model
 COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/bhr_ddnp.sv rtl/lib/bhr_ram_1r1w.sv
 
+.PHONY: coverage-tests
+coverage-tests:
+	@echo "Running $(words $(COVERAGE_TESTS)) tests of the detector ($(SIM), $(JOBS) jobs, seed $(SEED))"
+	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) \
+	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
+	@$(call summarize,$(COVERAGE_TESTS),$(KNOWN_ISSUE_TESTS))
+
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
 	@$(call coverage_exclusions_cmd,$(COVERAGE_EXCLUSIONS))
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS); status=$$?; \
+	@$(MAKE) --no-print-directory coverage-tests SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS); \
+	status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
 	echo "Merging $${#data[@]} coverage files"; \
