@@ -61,7 +61,7 @@ The architecture was reviewed before any RTL was written, by reviewers who had n
      - The cell estimate is too low, and one BMU alone exceeds the layout limit of 40,000 cells.
      - medium
      - The estimate is raised to 400,000 to 550,000 cells. Layout runs unit by unit with the BMU at a reduced pattern count.
-     - ``make synth`` (875,583 cells in all, cells of every unit in *Synthesis*, section *Units*), and ``make pnr``, which lays out every unit of its list alone, the BMU at 16 pattern units and the adaptation pipeline in parts, with the units left out named in *Synthesis*, section *Parts of the design that are not laid out*
+     - ``make synth`` (885,701 cells in all, cells of every unit in *Synthesis*, section *Units*), and ``make pnr``, which lays out every unit of its list alone, the BMU at 16 pattern units and the adaptation pipeline in parts, with the units left out named in *Synthesis*, section *Parts of the design that are not laid out*
    * - 11
      - Back-to-back decision-directed sectors adapt a pattern only every other sector.
      - medium

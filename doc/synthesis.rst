@@ -50,7 +50,7 @@ Every module named in ``SYNTH_UNITS`` keeps the ports of its source: the ingress
 
 The timing report and the synthesizer judge a path differently. The report takes the clock as ideal, estimates every wire from the area of the whole design and adds no buffers. The synthesizer builds for its own estimate of the layout, which leaves large fan-out trees to layout. Built for the full period by its own estimate, the design missed the clock in the report by 157 ps (180 ps with every module optimized across its borders), while that estimate came within 5 ps of the clock. The misses were nearly all nets of high fan-out left without buffers. The whole design is therefore built for 80% of the period by the synthesizer's estimate, with a fan-out limit of 16 and a slew limit of 150 ps on every net, so that the netlist carries its own buffer trees. These limits are settings of synthesis only and are not in the constraints that layout reads. The clock, the port delays and the exceptions are unchanged, and every report times against the period of the constraints.
 
-The runs behind these choices, all of ``make synth`` with the settings named in *Tools*, section *Synthesis*, were made on the RTL before the P update, the mean update and the per-pattern counters were retimed (see `Failing ends`_). They are:
+The runs behind these choices, all of ``make synth`` with the settings named in *Tools*, section *Synthesis*, were made on the RTL before the P update, the mean update and the per-pattern counters were retimed (see `Failing ends`_), and without the clock uncertainty. They are:
 
 .. list-table::
    :header-rows: 1
@@ -106,6 +106,12 @@ The constraints in ``syn/constraints.sdc`` are the same for synthesis and for la
    * - Clock ``clk_i``
      - 1667 ps
      - 600 MHz
+   * - Clock uncertainty, setup
+     - 25 ps
+     - Jitter of the clock, and skew that neither the ideal clock of synthesis nor the clock tree of layout accounts for
+   * - Clock uncertainty, hold
+     - 10 ps
+     - The same for hold
    * - Input delay, maximum
      - 500 ps (30%)
      - The neighbour launches from a flop and has logic and a wire before our pin. A path through our port keeps 70% of the period inside the block.
@@ -122,7 +128,7 @@ The constraints in ``syn/constraints.sdc`` are the same for synthesis and for la
      - top only
      - In ``bhr_ddnp`` the port reaches only the clear pins of the reset synchronizer, whose release is asynchronous by design. A unit laid out alone gets the synchronized reset on ``rst_ni``, which is timed there like any other input.
 
-No clock uncertainty is set, so the slack below has no margin for the clock tree or jitter. Before placement only data pins are judged. The reset net is left without buffers for layout, and its recovery times are reported for reference only.
+Unless a table says otherwise, every slack in this document is measured after the uncertainty. In synthesis it moves the required time of every setup check 25 ps earlier (1166.9 ps to 1141.9 ps at an output of ``bhr_lane_acs`` synthesized alone), and in layout the timing reports list it as ``clock uncertainty`` in every path. Before placement only data pins are judged. The reset net is left without buffers for layout, and its recovery times are reported for reference only.
 
 Results
 -------
@@ -136,25 +142,25 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 875,583
+     - 885,701
    * - Registers
-     - 150,057
+     - 150,188
    * - Area
-     - 128,678 um\ :sup:`2`, macros included
+     - 129,627 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - +11.2 ps
+     - +31.3 ps, after the 25 ps of clock uncertainty
    * - Total negative slack, timing report
      - 0 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - +78 ps
+     - +96 ps
    * - Run time
-     - 163 s of wall time and 210 s of CPU time on 6 threads, on a lightly loaded machine
+     - 349 s of wall time and 217 s of CPU time on 4 threads, on a heavily loaded machine
 
-The clock is met in the timing report, with 11.2 ps to spare. Against the build with every module optimized across its borders (-180.2 ps, 844,240 cells), the area is 2.6% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,808 nets over the fan-out limit and 12,859 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
+The clock is met in the timing report with the uncertainty, with 31.3 ps to spare (56.3 ps for the same netlist without it). The worst end is now in the BMU's pattern unit, whose RTL did not change and whose slack stayed within 0.2 ps over every build of this work. Against the build with every module optimized across its borders (-180.2 ps without uncertainty, 844,240 cells), the area is 3.4% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,737 nets over the fan-out limit and 13,224 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
 
-The margin is small, and the slack of a path can move by about 100 ps between builds of nearly the same RTL. Between two builds that differed only in the P update, the gain's denominator (``u_gain/u_recip/denominator_q``) went from +43.6 ps to -67.2 ps. You should therefore run ``make synth`` again after any change to the RLS arithmetic.
+The slack of a path whose RTL did not change can move by more than 100 ps between builds. Over four builds that changed only the adaptation pipeline, the worst end of the register block ranged from +134.3 ps to -11.1 ps (``u_csr/u_stats/pattern_selected_q``), and between two builds that differed only in an attribute of the pipeline's adders it went from +69.7 ps to -11.1 ps. Paths of many cells in a row, such as chains of full adders, lose most, because the timing report estimates every wire from the area of the whole design and the synthesizer builds them to its own, lighter estimate. You should therefore run ``make synth`` again after any change to the RTL.
 
 Units
 ~~~~~
@@ -176,101 +182,101 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 11,885
-     - 2,705
-     - +197.5
-     - 22
+     - 11,861
+     - 2,703
+     - +256.5
+     - 24
      - ``u_sched/store_done_q`` to ``u_intake/free_q``
    * - Lane (whole)
      - ``bhr_lane``
      - 2
-     - 698,768
-     - 100,677
-     - +53.6
+     - 704,068
+     - 101,141
+     - +31.3
      - 22
      - as the pattern unit
    * - BMU
      - ``bhr_bmu``
      - 8
-     - 640,576
-     - 90,047
-     - +53.6
+     - 646,200
+     - 90,477
+     - +31.3
      - 22
      - as the pattern unit
    * - Pattern unit
      - ``bhr_bmu_pattern``
      - 256
-     - 632,648
-     - 89,044
-     - +53.6
+     - 632,944
+     - 88,989
+     - +31.3
      - 22
      - ``u_pattern/error_q`` to ``u_pattern/square_sum_q``
    * - Recursion engines
      - ``bhr_lane_acs``
      - 8
-     - 35,784
-     - 5,132
-     - +66.7
+     - 35,346
+     - 5,153
+     - +79.9
      - 24
-     - ``u_acs/metric_q`` to ``u_acs/metric_q`` (BA, the ACS loop)
+     - ``u_acs/metric_q`` to ``u_acs/metric_q`` (the ACS loop)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 18,590
-     - 3,097
-     - +88.0
-     - 24
+     - 18,706
+     - 3,107
+     - +122.3
+     - 25
      - ``u_llr/min_zero_q`` to ``u_llr/ext_q``
    * - Merge
      - ``bhr_merge``
      - 1
-     - 44,898
-     - 6,465
-     - +264.7
-     - 18
+     - 44,874
+     - 6,469
+     - +179.0
+     - 23
      - ``u_order_fifo/read_ptr_q`` to ``main_q``
    * - Adaptation pipeline
      - ``bhr_rls``
      - 1
-     - 59,248
-     - 9,005
-     - +11.2
-     - 35
-     - as the RLS arithmetic
+     - 63,794
+     - 9,471
+     - +119.0
+     - 25
+     - ``u_cand/rec_q`` to ``u_cand/pick_cfg_q`` (candidate pick)
    * - RLS arithmetic
      - ``bhr_rls_math``
      - 1
-     - 56,382
-     - 8,567
-     - +11.2
-     - 35
-     - second segment of ``g_tap[0].u_add`` (tap update)
+     - 60,915
+     - 9,032
+     - +198.3
+     - 16
+     - ``u_ride_error/data_q`` to ``var_sum_q`` (variance tree)
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 41,906
-     - 6,913
-     - +291.3
-     - 13
-     - ``s_axis_tvalid_i`` to ``u_live/live_q``
+     - 41,907
+     - 6,915
+     - +373.8
+     - 11
+     - ``penable_i`` to ``u_coef/dirty_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
-     - 1,373
+     - 1,383
      - 192
-     - +302.9
-     - 24
+     - +382.6
+     - 20
      - ``u_init/write_q`` to ``u_conv/rounded_q``
    * - Register block
      - ``bhr_csr``
      - 1
-     - 17,940
-     - 2,844
-     - +44.6
-     - 26
-     - ``u_stats/pattern_selected_q`` to ``u_stats/pattern_count_q`` (per-pattern counter add)
+     - 18,217
+     - 2,856
+     - +65.6
+     - 36
+     - ``u_stats/u_sector_count/step_q`` to ``u_stats/u_sector_count/count_q`` (sector counter)
 
-Every unit meets the clock in the whole design. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters, and were not repeated.
+Every unit meets the clock in the whole design with the uncertainty. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters and without the clock uncertainty, and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -312,42 +318,56 @@ The worst slack of a unit alone is on a path through its ports, which carry 30% 
 Failing ends
 ~~~~~~~~~~~~
 
-``violations.rpt`` groups the failing ends by register, and ``violation_paths.rpt`` holds the worst path into each group. Both are empty in this build. The ends that failed in the build before the retiming now meet the clock:
+``violations.rpt`` groups the failing ends by register, and ``violation_paths.rpt`` holds the worst path into each group. Both are empty in this build.
+
+With the clock uncertainty, the RTL before the changes below missed the clock by 86.3 ps (total negative slack -1,364 ps). Other ends failed in the builds that followed, as each fix moved the paths around it. The table lists every end that failed in one of these builds. A slack given as above a value means that the end is not among the 1,000 worst ends of ``endpoints.rpt`` (above +132 ps) or not the worst end of its unit (``bhr_rls_math``, +198.3 ps).
 
 .. list-table::
    :header-rows: 1
    :widths: 50 16 16 18
 
    * - Register
-     - Slack before (ps)
+     - Worst slack before (ps)
      - Slack now (ps)
      - Ends before
-   * - ``u_rls/u_math/u_pupdate/g_next[*].u_add/carry_q``
-     - -71.9
-     - above +131
-     - 3
-   * - ``u_csr/u_stats/pattern_count_q``
-     - -65.7
-     - +44.6
-     - 588
-   * - ``u_rls/u_math/u_pupdate/g_next[*].u_add`` result segments
-     - -61.3
-     - +12.1
-     - 10
-   * - ``u_rls/u_math/g_mean[*].u_add/carry_q``
-     - -48.4
-     - above +131
+   * - ``u_rls/u_math/u_gain/gain_q``
+     - -86.3
+     - above +198
+     - 16
+   * - ``u_rls/u_math/u_gain/u_recip/denominator_q``
+     - -56.5
+     - above +198
+     - 2
+   * - ``u_csr/u_stats/pattern_selected_q``
+     - -11.1
+     - above +132
      - 1
-   * - ``u_rls/u_math/g_mean[*].u_add`` result segments
-     - -44.1
-     - above +131
+   * - ``u_rls/u_math/g_tap[*].u_add`` result segments
+     - -10.7
+     - above +198
+     - 2
+   * - ``u_rls/u_math/u_gain/g_pi[*].u_add`` result segments
+     - -10.4
+     - above +198
+     - 1
+   * - ``u_rls/u_math/u_pupdate/g_next[*].u_add`` result segments
+     - -9.3
+     - above +198
      - 3
+   * - ``u_rls/u_math/u_gain/u_quad_add`` result segments
+     - -0.7
+     - above +198
+     - 1
 
-A slack given as above +131 ps means that the end is not among the 1,000 worst ends of ``endpoints.rpt``. The P update and the mean update failed in the same way. Their path started at K as it travelled with the update, shifted the operand by K, added the rounding constant 2^(K-1) in a 3:2 row and ended in the first segment of the adder. The per-pattern counter read one of 64 counts, added one and wrote the result back to all 64 counters in one cycle. No cycle count changed at any port in the fixes below:
+The gain path started at the shift h as it travelled with the update, shifted the 35-bit gain sum by h - 5 and saturated it. The denominator shifted s by K and added 2^28 - 2^(28-K), both formed from K in the same cycle. Every other end was an add or an increment between registers, which synthesis built as a chain of up to 24 full adders or 20 OR gates that took the whole period in the timing report. No cycle count changed at any port in the fixes below, and none of them changes a result:
 
-- The mean update shifts the source means by K and forms 2^(K-1) in stage 1, as the inputs are registered, so its tree starts from registers.
-- The P update decodes K one-hot a stage early and takes its second step as A1 + (A1 >>> K) + A1[K-1], which equals (A1 (2^K + 1) + 2^(K-1)) >>> K. The sum has no fraction bits and no shift by K follows the add. Its rows are placed eight bits up in the adder, so that the segment behind the select is the shorter one (the first segment and the carry now have more than 131 ps of slack, the second segment 12.1 ps).
-- The per-pattern counter reads its count a cycle ahead, from the event one stage short of the counters, and takes the value that the write or clear of that cycle leaves when both events name the same counter. The count reaches its register in the same cycle as before, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
+- The gains decode h one-hot a stage early. Every code of h selects its own shifted and saturated value, so that only a select lies between the gain sum and its register.
+- The denominator decodes K one-hot and forms 2^28 - 2^(28-K) a stage early, as the P update does.
+- Every add segment of the adaptation pipeline, the denominator add and the per-pattern increment of the statistics are parallel-prefix adders (``bhr_prefix_add``). The levels of the prefix carry the ``keep`` attribute, because without it synthesis rebuilt the gates as a chain of full adders again.
+
+Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``Denominator_A`` and ``GainShift_A`` compare the selected values with the plain shifts in every update of the simulation. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute) and about 4,300 more in the whole design.
+
+Earlier, before the clock uncertainty was set, the P update, the mean update and the per-pattern counters were retimed in the same way. The P update and the mean update shifted an operand by K and added the rounding constant 2^(K-1) before their first add segment. The mean update now shifts the source means by K and forms 2^(K-1) in stage 1, as the inputs are registered, and the P update decodes K one-hot a stage early and takes its second step as A1 + (A1 >>> K) + A1[K-1], which equals (A1 (2^K + 1) + 2^(K-1)) >>> K. The per-pattern counter read one of 64 counts, added one and wrote the result back to all 64 counters in one cycle. It now reads its count a cycle ahead, from the event one stage short of the counters, and takes the value that the write or clear of that cycle leaves when both events name the same counter. The count reaches its register in the same cycle as before, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
 
 Layout at closure
 -----------------
@@ -446,7 +466,7 @@ The reset of a unit laid out alone arrives on ``rst_ni`` from the synchronizer o
 Layouts in parts
 ~~~~~~~~~~~~~~~~
 
-The RLS arithmetic (``bhr_rls_math``) comes to 72,767 cells alone, so the adaptation pipeline is laid out in parts. Its gain (``bhr_rls_gain``) and P update (``bhr_rls_pupdate``) are laid out alone with their default parameters, which are those of their instances. A part routes on M2 to M5 only and gets a supply ring and pins on M5 (the platform's grid for a block), and after its layout the flow writes its abstract: a LEF view and a timing model at each corner. ``bhr_rls`` is then synthesized with the two parts as black boxes (``SYNTH_BLACKBOXES``) and laid out with their abstracts placed as macros, under the platform's grid for a layout with blocks, which straps over them on M6. ``make pnr UNIT=bhr_rls`` refuses to start until both parts have passed. The parts of each unit are listed in the Makefile as ``PNR_PARTS_UNIT``.
+The RLS arithmetic (``bhr_rls_math``) comes to 76,493 cells alone, so the adaptation pipeline is laid out in parts. Its gain (``bhr_rls_gain``) and P update (``bhr_rls_pupdate``) are laid out alone with their default parameters, which are those of their instances. A part routes on M2 to M5 only and gets a supply ring and pins on M5 (the platform's grid for a block), and after its layout the flow writes its abstract: a LEF view and a timing model at each corner. ``bhr_rls`` is then synthesized with the two parts as black boxes (``SYNTH_BLACKBOXES``) and laid out with their abstracts placed as macros, under the platform's grid for a layout with blocks, which straps over them on M6. ``make pnr UNIT=bhr_rls`` refuses to start until both parts have passed. The parts of each unit are listed in the Makefile as ``PNR_PARTS_UNIT``.
 
 Synthesis writes the parameters of a black box on its instances, which the flow cannot read, so they are dropped from the netlist that the flow takes. Their values are the defaults with which the parts are laid out. The routed netlist of ``bhr_rls`` holds the parts as instances without a body. Paths through a part are timed from its timing model, which is taken from its routed layout.
 
@@ -470,162 +490,162 @@ Layouts
      - Measured by
    * - ``bhr_csr``
      - default
-     - 18,078
-     - 20,389
-     - 3,074
-     - +323.0
-     - +40.9
-     - +494.9
-     - +19.6
+     - 18,502
+     - 20,799
+     - 3,114
+     - +299.9
+     - +41.2
+     - +470.3
+     - +10.7
      - 0
      - ``make pnr UNIT=bhr_csr``
    * - ``bhr_lane_acs``
      - default
-     - 6,193
-     - 7,731
-     - 918
-     - +498.5
-     - +17.3
-     - +579.8
-     - +28.9
+     - 6,179
+     - 7,853
+     - 931
+     - +487.2
+     - +17.8
+     - +563.2
+     - +16.3
      - 0
      - ``make pnr UNIT=bhr_lane_acs``
    * - ``bhr_lane_acs``
      - ``CHAINED=1``
-     - 8,429
-     - 10,107
-     - 1,159
-     - +424.7
-     - +14.4
-     - +543.4
-     - +27.8
+     - 8,431
+     - 10,869
+     - 1,205
+     - +390.5
+     - +18.5
+     - +511.0
+     - +21.3
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1``
    * - ``bhr_lane_acs``
      - ``BACKWARD=1``
-     - 5,957
-     - 7,547
-     - 901
-     - +487.8
-     - +16.8
-     - +574.3
-     - +29.1
+     - 6,336
+     - 7,910
+     - 936
+     - +482.5
+     - +16.3
+     - +561.4
+     - +14.9
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
    * - ``bhr_lane_acs``
      - ``BACKWARD=1 CHAINED=1``
-     - 8,475
-     - 10,295
-     - 1,173
-     - +411.5
-     - +16.3
-     - +539.3
-     - +31.3
+     - 8,164
+     - 10,577
+     - 1,186
+     - +388.2
+     - +16.1
+     - +510.4
+     - +20.5
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
    * - ``bhr_lane_llr``
      - default
-     - 14,278
-     - 18,014
-     - 2,371
-     - +901.0
-     - +47.1
-     - +1024.4
-     - +20.4
+     - 14,516
+     - 18,240
+     - 2,411
+     - +878.6
+     - +40.7
+     - +1004.3
+     - +12.5
      - 0
      - ``make pnr UNIT=bhr_lane_llr``
    * - ``bhr_ingress``
      - default
-     - 12,168
-     - 13,575 and 4 macros
-     - 2,882
-     - +559.9
-     - +50.3
-     - +613.0
-     - +12.2
+     - 12,167
+     - 13,660 and 4 macros
+     - 2,889
+     - +541.4
+     - +26.2
+     - +591.9
+     - +8.7
      - 0
      - ``make pnr UNIT=bhr_ingress``
    * - ``bhr_bmu``
      - ``PATTERNS=16``
-     - 39,580
-     - 47,017
-     - 6,218
-     - +359.1
-     - +43.3
-     - +795.4
-     - +19.1
+     - 39,532
+     - 48,526
+     - 6,309
+     - +335.4
+     - +37.2
+     - +752.4
+     - +10.0
      - 0
      - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
    * - ``bhr_coef``
      - default
-     - 39,557
-     - 51,503 and 4 macros
-     - 7,731
-     - +234.0
-     - +42.2
-     - +462.5
-     - +18.8
+     - 39,486
+     - 52,450 and 4 macros
+     - 7,821
+     - +241.3
+     - +37.6
+     - +516.7
+     - +14.5
      - 0
      - ``make pnr UNIT=bhr_coef``
    * - ``bhr_rls_gain``
      - default
-     - 19,866
-     - 20,258
-     - 2,522
-     - +491.8
-     - +42.0
-     - +836.4
-     - +19.8
+     - 20,858
+     - 21,109
+     - 2,650
+     - +463.0
+     - +25.0
+     - +824.7
+     - +10.9
      - 0
      - ``make pnr UNIT=bhr_rls_gain``
    * - ``bhr_rls_pupdate``
      - default
-     - 19,253
-     - 19,712
-     - 2,463
-     - +482.5
-     - +41.6
-     - +839.2
-     - +20.7
+     - 20,616
+     - 20,976
+     - 2,592
+     - +453.7
+     - +41.9
+     - +818.1
+     - +12.7
      - 0
      - ``make pnr UNIT=bhr_rls_pupdate``
    * - ``bhr_rls``
      - default
-     - 37,152
-     - 45,710 and 2 macros
-     - 18,721
-     - +265.2
-     - +40.1
-     - +474.7
-     - +19.1
+     - 38,125
+     - 47,187 and 2 macros
+     - 19,438
+     - +204.4
+     - +37.2
+     - +436.2
+     - +9.8
      - 0
      - ``make pnr UNIT=bhr_rls``
    * - ``bhr_rls_cand``
      - default
-     - 1,375
-     - 1,737
-     - 241
-     - +948.2
-     - +25.8
-     - +1058.6
-     - +9.4
+     - 1,372
+     - 1,921
+     - 255
+     - +905.5
+     - +15.7
+     - +1025.3
+     - +7.0
      - 0
      - ``make pnr UNIT=bhr_rls_cand``
    * - ``bhr_rls_issue``
      - default
-     - 2,010
-     - 2,554
-     - 316
-     - +313.7
-     - +24.4
-     - +493.3
-     - +12.9
+     - 1,930
+     - 2,542
+     - 318
+     - +285.9
+     - +14.7
+     - +468.3
+     - +3.6
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The per-pattern counters of ``bhr_csr`` and the P update and mean update of the adaptation pipeline changed after the first layouts, so ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were laid out again on the final RTL, and their rows give those runs. The RTL of the other units changed only in its simulation checks, if at all. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
+Every layout in the table passed the check at both corners, with the clock uncertainty of the constraints. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...`` with ``PNR_CORES=2``, two at a time, on a machine shared with other jobs. Every row is a run on the RTL of this release. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
-Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,200 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
+Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,400 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
 Parts of the design that are not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -645,13 +665,13 @@ Every module of ``rtl/bhr_ddnp.f`` is inside one of the layouts above, except th
    * - ``bhr_lane``
      - The lane's own logic (step control, and the alpha buffer with its four macros) could only be laid out around its BMUs, recursion engines and LLR former as macros. A full BMU (about 77,700 cells) is past the limit and has no layout of its own to place, and a lane with reduced BMUs would feed constant branch costs into its engines, which would then be built far smaller than the real ones.
    * - ``bhr_merge``, ``bhr_merge_fifo``
-     - The merge comes to 44,050 cells alone (``make synth TOP=bhr_merge SYNTH_UNITS=``, see the table of units above). Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change. As a check past the limit, it was laid out whole with ``make pnr UNIT=bhr_merge PNR_CELL_LIMIT=50000``: 46,773 cells and 6,798 um\ :sup:`2` after layout, setup slack +597.3 ps at WC and +634.0 ps at BC, hold slack +25.5 ps at WC and +29.5 ps at BC, every net routed and no DRC violation. The limit stays 40,000 cells, so this layout does not count as the merge's layout.
+     - The merge comes to 43,863 cells alone (``make synth TOP=bhr_merge SYNTH_UNITS=``, as the layout below synthesized it). Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change. As a check past the limit, it was laid out whole with ``make pnr UNIT=bhr_merge PNR_CELL_LIMIT=50000 PNR_CORES=4``: 48,692 cells and 6,968 um\ :sup:`2` after layout, setup slack +572.3 ps at WC and +609.3 ps at BC, hold slack +39.4 ps at WC and +21.0 ps at BC, every net routed and no DRC violation. The limit stays 40,000 cells, so this layout does not count as the merge's layout.
 
 Note these limits of the layouts:
 
 - A BMU with 16 pattern units drives its parity and snapshot nets into half the loads of the full unit. Its pattern units are identical, so the layout shows every path of one pattern unit, but the fan-out of these nets must be judged from ``make synth``.
 - Paths between units are checked only in ``make synth`` and through the port budgets of the constraints. A unit laid out alone gives 30% of the period to each side of every port, which is stricter than most internal ports need.
-- No clock uncertainty is set, so setup and hold slack have no margin for jitter.
+- Setup and hold slack keep the 25 ps and 10 ps of clock uncertainty of the constraints for jitter and unmodelled skew, and no more.
 
 Equivalence and gate-level simulation
 -------------------------------------
@@ -672,7 +692,7 @@ A pass means that the routed netlist can replace the RTL: from every power-up st
 
 A module that the layout places as a part inside its parent (the gain and the P update inside ``bhr_rls``) is a black box in the proof of the parent, like a macro, and is proved as a unit of its own. ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
 
-Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset. For every unit the netlist of synthesis was byte for byte the one that was laid out. ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were proved again after their layouts on the final RTL, and their rows give those runs.
+Every run below proved the routed netlist of the layouts above from power-up, without a reset, with one thread (``TOOL_THREADS=1``). For every unit the netlist of synthesis was byte for byte the one that was laid out.
 
 .. list-table::
    :header-rows: 1
@@ -683,42 +703,44 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
      - Run time of the proof
    * - ``make equiv UNIT=bhr_csr``
      - equivalent
-     - 20 s
+     - 49 s
    * - ``make equiv UNIT=bhr_lane_acs``
      - equivalent
-     - 14 s
+     - 24 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=CHAINED=1``
      - equivalent
-     - 21 s
+     - 23 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
      - equivalent
-     - 18 s
+     - 4 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
      - equivalent
-     - 36 s
+     - 7 s
    * - ``make equiv UNIT=bhr_lane_llr``
      - equivalent
-     - 43 s
+     - 36 s
    * - ``make equiv UNIT=bhr_ingress`` (4 macros)
      - equivalent
-     - 49 s
+     - 38 s
    * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
      - equivalent
-     - 146 s
+     - 158 s
    * - ``make equiv UNIT=bhr_coef`` (4 macros)
      - equivalent
-     - 245 s
+     - 104 s
    * - ``make equiv UNIT=bhr_rls_gain``
      - equivalent
-     - 874 s
+     - 34 s
    * - ``make equiv UNIT=bhr_rls_pupdate``
      - equivalent
-     - 15 s
+     - 20 s
    * - ``make equiv UNIT=bhr_rls`` (gain and P update as boxes)
      - equivalent
-     - 22 s
+     - 74 s
 
 The machine was shared with other work, so the run times are only a guide. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). The same run with ``EQUIV_RESET=1`` used up its budget of 1,800 s without an answer. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
+
+A proof that the netlist of ``bhr_rls_gain`` synthesized from the RTL before the changes of `Failing ends`_ equals the present RTL, which would show that no output changed, ended without an answer after 167 s, because the checker found no relation between the registers of the old and the new pipeline. The assertions and the unit tests of the RLS arithmetic, which compare every output bit with the reference, are the evidence instead.
 
 A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
 
@@ -745,7 +767,7 @@ The following are not checked at gate level:
 
 ``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
 
-The runs below used the netlist of ``make synth`` on the RTL of this release (875,583 cells, 16 macros), which keeps the ports of every unit.
+The runs below used the netlist of ``make synth`` on the RTL of this release (885,701 cells, 16 macros), which keeps the ports of every unit.
 
 .. list-table::
    :header-rows: 1
@@ -756,7 +778,7 @@ The runs below used the netlist of ``make synth`` on the RTL of this release (87
      - Run time
    * - ``make gatesim`` (``adapt_training_basic``, 28,333 cycles)
      - passed
-     - 46 s
+     - 65 s
    * - ``make gatereset`` (2,025 cycles)
      - passed
      - 12 s

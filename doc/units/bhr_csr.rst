@@ -23,6 +23,8 @@ The register block is an APB4 slave. It holds the control registers and the stic
      - Pipelined restoring divider, one quotient bit a stage
    * - ``bhr_csr_adder``
      - Carry-select adder split into two halves
+   * - ``bhr_prefix_add``
+     - Parallel-prefix adder, for the increment of the shared per-pattern counters
 
 Ports
 -----
@@ -178,7 +180,7 @@ A ``CLEAR_STATS`` write completing in cycle r sets each counter to the step it a
 
 A counter adds its step in a carry-select adder that forms the upper 16 bits for either carry while the lower 16 bits are added, so no carry chain is longer than 16 bits. A carry out of the top sets the counter to 2^32 - 1, where it stays.
 
-At most one issue check happens a cycle, so the 64 per-pattern counters share one adder. The event is delayed by two cycles, and the counter it names is read one cycle ahead, from the event one delay stage earlier, so that the 64-to-1 read and the add fall in different cycles. When the event being counted names the same counter, the read takes the value that this cycle's write leaves, and a ``CLEAR_STATS`` in that cycle gives the counter its own hit. The count reaches its register in the same cycle as before, so the counting delay of four cycles holds. ``PatternReadAhead_A`` checks the read-ahead value against a plain read.
+At most one issue check happens a cycle, so the 64 per-pattern counters share one adder, a parallel-prefix incrementer whose levels are kept through synthesis. The event is delayed by two cycles, and the counter it names is read one cycle ahead, from the event one delay stage earlier, so that the 64-to-1 read and the add fall in different cycles. When the event being counted names the same counter, the read takes the value that this cycle's write leaves, and a ``CLEAR_STATS`` in that cycle gives the counter its own hit. The count reaches its register in the same cycle as before, so the counting delay of four cycles holds. ``PatternReadAhead_A`` checks the read-ahead value against a plain read.
 
 Sector quality
 --------------
@@ -268,4 +270,4 @@ Add the row to the register table of the specification, run ``sw/gen_regs.py``, 
 Synthesis
 ---------
 
-Synthesized alone at the ASAP7 slow corner (``make synth TOP=bhr_csr SYNTH_UNITS= SYNTH_DIR=build/synth/csr``), the block has 17,818 cells, 4,688 of them registers, and meets the 1.667 ns period with a worst slack of +232 ps. The worst paths run from ``rst_ni`` and the registered read address to ``prdata_o``, against the 30% port budgets of the constraints. The 64 per-pattern counters (2,048 registers) and the quality pipeline (about 1,900 registers, most of them in the divider and the delay line) are most of the registers.
+Synthesized alone at the ASAP7 slow corner (``make synth TOP=bhr_csr SYNTH_UNITS= SYNTH_DIR=build/synth/csr``), the block has 18,502 cells, 4,765 of them registers, and meets the 1.667 ns period with a worst slack of +240.8 ps after the 25 ps of clock uncertainty. The worst paths run from ``rst_ni`` and the registered read address to ``prdata_o``, against the 30% port budgets of the constraints. The 64 per-pattern counters (2,048 registers) and the quality pipeline (about 1,900 registers, most of them in the divider and the delay line) are most of the registers.

@@ -24,6 +24,8 @@ The unit sits inside ``bhr_rls``, which reads the source entry from the bank RAM
      - Tree of 3:2 compressors that reduces rows to a carry-save pair
    * - ``bhr_rls_add``
      - Carry-propagate adder split into registered segments, which can drop its low result bits
+   * - ``bhr_prefix_add``
+     - Parallel-prefix adder of one segment, and of the denominator d
    * - ``bhr_rls_delay``
      - Delay line for the fields that ride along the pipeline
 
@@ -124,10 +126,10 @@ Stage n is the register that holds an update n cycles after ``valid_i``. The inp
      - s = x1 pi1 + x2 pi2: tree, two add segments keeping bits 22 to 46
      - 25
    * - 11 to 13
-     - d = 2^28 - 2^(28-K) + (s >>> K) from bit 16 up, msb and index, R from ``CONV_RECIP``, h = msb + K - 28
+     - d = 2^28 - 2^(28-K) + (s >>> K) from bit 16 up, with K decoded one-hot and the constant formed a stage ahead, msb and index, R from ``CONV_RECIP``, h = msb + K - 28
      - 8 and 5
    * - 14 to 17
-     - g_j = sat32((pi_j R + 2^(h-1)) >>> h): trees with the rounding row, two add segments, then shift and saturate
+     - g_j = sat32((pi_j R + 2^(h-1)) >>> h): trees with the rounding row, two add segments, then shift and saturate, with h decoded one-hot a stage ahead
      - 2 x 32
    * - 18 to 21
      - T_j' = (T_j 2^14 + g_j e + 2^13) >>> 14: trees, two add segments, tap check
@@ -155,6 +157,8 @@ Two steps subtract a rounded product. For the prediction error the regressors ar
 A step of the form F + ((G + 2^(K-1)) >>> K) is computed as (F 2^K + G + 2^(K-1)) >>> K, which is exact because F is an integer. This folds the means, the variance and the second P step into one sum each. The variance takes -V as ~V + 1, with the 1 in the row of 2^(K-1).
 
 The unit keeps only the bits that later steps read. The lowest six bits of every K-scaled sum are dropped, because K is at least 6. Only bits 22 to 46 of s are kept, because d is needed from bit 20 up and the constant 2^28 - 2^(28-K) has no bit below bit 16, so no carry comes from below. The msb of d is searched in bits 27 to 40 only.
+
+The denominator and the gains shift by K and by h with one-hot codes that are decoded a stage ahead, so that only a select lies between the registered operand and the add or the saturation. Every code of K (16) and of h (32) is decoded, not only the specified ranges, so the results equal those of a plain shift in every cycle, also for updates with s < 0 and in cycles without an update. Every add segment, and the add of d, is a parallel-prefix adder whose levels are kept through synthesis (see *Synthesis*, section *Failing ends*).
 
 The widths hold every value that the input fields can produce, not only the ranges that the specification guarantees with inputs in range: N_j 25 bits, x_j 15 bits (at most 10,240 in magnitude), the prediction error sum 39 bits, P x 47 bits, s 47 bits, the gain product 40 bits, the tap sum 48 bits, the P products 64 bits, A1 40 bits and the second P sum 52 bits. The modular arithmetic of the trees is then exact.
 
@@ -209,6 +213,10 @@ Assertions
      - The one-hot K selects the shifted row P1 >>> K and its rounding bit
    * - ``Step_A`` (``bhr_rls_pupdate``)
      - P1 + (P1 >>> K) + bit K - 1 of P1 equals (P1 (2^K + 1) + 2^(K-1)) >>> K computed on 64-bit integers
+   * - ``KSelect_A``, ``Denominator_A`` (``bhr_rls_recip``)
+     - The one-hot K and the constant formed a stage ahead give the same d as the plain shift by K and the constant of K
+   * - ``ShiftSelect_A``, ``GainShift_A`` (``bhr_rls_gain``)
+     - The one-hot h selects the same saturated gain as the plain shift by h - 5
    * - Elaboration checks
      - Stage plan against the latency, binary points of s and of the variance, table width, operand and segment widths
 
@@ -237,7 +245,7 @@ A corners run fails when any of its corners was never reached, and every run fai
 Timing and size
 ---------------
 
-The figures below are from ``make synth TOP=bhr_rls_math SYNTH_UNITS= SYNTH_DIR=build/synth/rls_math``, at 600 MHz with the ASAP7 RVT cells at the slow corner, before layout. Synthesis places its logic differently whenever a source changes, so the slacks move by a few tens of picoseconds between runs.
+The figures below are from ``make synth TOP=bhr_rls_math SYNTH_UNITS= SYNTH_DIR=build/synth/rls_math``, at 600 MHz with 25 ps of clock uncertainty and the ASAP7 RVT cells at the slow corner, before layout. Synthesis places its logic differently whenever a source changes, so the slacks move by a few tens of picoseconds between runs.
 
 .. list-table::
    :header-rows: 1
@@ -245,10 +253,10 @@ The figures below are from ``make synth TOP=bhr_rls_math SYNTH_UNITS= SYNTH_DIR=
    * - Figure
      - Value
    * - Cells
-     - 72,767, of which 15,358 are register bits
+     - 76,493, of which 15,575 are register bits
    * - Worst setup slack in the timing report
-     - 655 ps, in the P x trees (stage 4) and the 32 x 32 P trees (stage 18)
+     - 653 ps, in the trees of the quadratic form s and of P x
    * - Worst slack of a split carry-propagate add
-     - 745 ps, in the first segment of the second P step (stage 22)
+     - 789 ps, in the first segment of the second P step (stage 22)
    * - Period by the synthesis estimate of the layout
-     - 879 ps
+     - 860 ps

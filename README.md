@@ -113,7 +113,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 100% of its branches (2,128 of 2,134 lines, 649 of 649 branches, 50 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
 | Mutation probe of the control logic (outside the table) | | 590 mutants of six units: 481 killed (4 of them by tests added for the probe), 33 did not build, 13 equivalent (2 proved), 63 alive or not run (see known issues) | `make probe` |
-| Setup slack at 600 MHz, ASAP7 slow corner, whole design | at least 0 | +11.2 ps in the timing report, total negative slack 0, synthesizer's layout estimate +78 ps | `make synth` |
+| Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +31.3 ps in the timing report, total negative slack 0, synthesizer's layout estimate +96 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 12 units passed (table below), `bhr_merge` and the lane's own logic not laid out within the specification's 40,000-cell limit | `make pnr` |
 | Routed netlists equal to their RTL | proved | 12 of 12 laid-out units proved | `make equiv` |
 | Netlist of the whole design in a top-level test, and out of reset from X | passes, every control output known | passed (`adapt_training_basic`, 28,333 cycles), and every control output known for 2,000 cycles after reset | `make gatesim`, `make gatereset` |
@@ -123,27 +123,27 @@ Every figure below was measured on the RTL of this release by the make target na
 | Candidate rules (training and decision-directed, threshold on all five magnitudes, erasure margin, sector bounds, first eligible bit) | proved | proved by induction at full size | `make formal` |
 | Merge order, every input bit one LLR in order under any stall | proved | bounded only: 18 cycles at 8-bit windows (CI), 68 cycles at full size (`make formal-full`) | `make formal`, `make formal-full` |
 | Merge latency with the output ready | | every LLR within 3W/2 cycles of its write, bounded to 16 cycles at 4-bit windows (CI) and 20 (`make formal-full`) | `make formal`, `make formal-full` |
-| Size | | 875,583 cells, 150,057 registers, 128,678 um^2 with 16 register-file macros | `make synth` |
+| Size | | 885,701 cells, 150,188 registers, 129,627 um^2 with 16 register-file macros | `make synth` |
 | Fixed-point study, integer model on 40 sectors | | 6.7 x 10^-5 mismatch, 99.86% of LLRs within 1 LSB | `make study` |
 
 ## Layout
 
-Each unit is synthesized alone and laid out from that netlist by the stock OpenROAD flow on ASAP7 at the slow (WC) and fast (BC) corners, with `syn/config.mk` and `syn/constraints.sdc`. The BMU is laid out at 16 of its 32 pattern units, and the adaptation pipeline in parts: its gain and P update alone, then the rest with their abstracts placed as macros. *Synthesis*, section *Layout at closure*, describes the flow and names every module that is not laid out. Slack is in ps, area in um^2, and every row was measured by `make pnr UNIT=... PARAMS=...` and proved equal to its RTL by `make equiv` with the same unit.
+Each unit is synthesized alone and laid out from that netlist by the stock OpenROAD flow on ASAP7 at the slow (WC) and fast (BC) corners, with `syn/config.mk` and `syn/constraints.sdc`. The BMU is laid out at 16 of its 32 pattern units, and the adaptation pipeline in parts: its gain and P update alone, then the rest with their abstracts placed as macros. *Synthesis*, section *Layout at closure*, describes the flow and names every module that is not laid out. Slack is in ps after the clock uncertainty of the constraints (25 ps for setup, 10 ps for hold), area in um^2, and every row was measured by the target named in it and proved equal to its RTL by `make equiv` with the same unit.
 
-| Unit | Parameters | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bhr_ingress` | | 13,575 and 4 macros | 2,882 | +559.9 | +50.3 | +613.0 | +12.2 | 0 |
-| `bhr_bmu` | `PATTERNS=16` | 47,017 | 6,218 | +359.1 | +43.3 | +795.4 | +19.1 | 0 |
-| `bhr_lane_acs` | | 7,731 | 918 | +498.5 | +17.3 | +579.8 | +28.9 | 0 |
-| `bhr_lane_acs` | `CHAINED=1` | 10,107 | 1,159 | +424.7 | +14.4 | +543.4 | +27.8 | 0 |
-| `bhr_lane_acs` | `BACKWARD=1` | 7,547 | 901 | +487.8 | +16.8 | +574.3 | +29.1 | 0 |
-| `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 10,295 | 1,173 | +411.5 | +16.3 | +539.3 | +31.3 | 0 |
-| `bhr_lane_llr` | | 18,014 | 2,371 | +901.0 | +47.1 | +1024.4 | +20.4 | 0 |
-| `bhr_coef` | | 51,503 and 4 macros | 7,731 | +234.0 | +42.2 | +462.5 | +18.8 | 0 |
-| `bhr_csr` | | 20,389 | 3,074 | +323.0 | +40.9 | +494.9 | +19.6 | 0 |
-| `bhr_rls_gain` | | 20,258 | 2,522 | +491.8 | +42.0 | +836.4 | +19.8 | 0 |
-| `bhr_rls_pupdate` | | 19,712 | 2,463 | +482.5 | +41.6 | +839.2 | +20.7 | 0 |
-| `bhr_rls` | the two parts as macros | 45,710 and 2 parts | 18,721 | +265.2 | +40.1 | +474.7 | +19.1 | 0 |
+| Unit | Parameters | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `bhr_ingress` | | 13,660 and 4 macros | 2,889 | +541.4 | +26.2 | +591.9 | +8.7 | 0 | `make pnr UNIT=bhr_ingress` |
+| `bhr_bmu` | `PATTERNS=16` | 48,526 | 6,309 | +335.4 | +37.2 | +752.4 | +10.0 | 0 | `make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16` |
+| `bhr_lane_acs` | | 7,853 | 931 | +487.2 | +17.8 | +563.2 | +16.3 | 0 | `make pnr UNIT=bhr_lane_acs` |
+| `bhr_lane_acs` | `CHAINED=1` | 10,869 | 1,205 | +390.5 | +18.5 | +511.0 | +21.3 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1` |
+| `bhr_lane_acs` | `BACKWARD=1` | 7,910 | 936 | +482.5 | +16.3 | +561.4 | +14.9 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
+| `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 10,577 | 1,186 | +388.2 | +16.1 | +510.4 | +20.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
+| `bhr_lane_llr` | | 18,240 | 2,411 | +878.6 | +40.7 | +1004.3 | +12.5 | 0 | `make pnr UNIT=bhr_lane_llr` |
+| `bhr_coef` | | 52,450 and 4 macros | 7,821 | +241.3 | +37.6 | +516.7 | +14.5 | 0 | `make pnr UNIT=bhr_coef` |
+| `bhr_csr` | | 20,799 | 3,114 | +299.9 | +41.2 | +470.3 | +10.7 | 0 | `make pnr UNIT=bhr_csr` |
+| `bhr_rls_gain` | | 21,109 | 2,650 | +463.0 | +25.0 | +824.7 | +10.9 | 0 | `make pnr UNIT=bhr_rls_gain` |
+| `bhr_rls_pupdate` | | 20,976 | 2,592 | +453.7 | +41.9 | +818.1 | +12.7 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
+| `bhr_rls` | the two parts as macros | 47,187 and 2 parts | 19,438 | +204.4 | +37.2 | +436.2 | +9.8 | 0 | `make pnr UNIT=bhr_rls` |
 
 Cells are those of the routed layout, without fill, tap and decap cells. Every unit stays at or under 40,000 cells in synthesis, which is the specification's limit for a layout.
 
@@ -151,8 +151,8 @@ Cells are those of the routed layout, without fill, tap and decap cells. Every u
 
 Each line is a missed target, a part of the work not done, or a weakness found during the work. No test is known to fail.
 
-- The clock is met in the whole design by 11.2 ps only, in the timing report of `make synth`. The adaptation pipeline's tap adder and its gain denominator hold the worst ends, and paths whose RTL did not change moved by up to 110 ps between builds, so a later build can miss again. The gain denominator still shifts by K before its add, which the P and mean updates no longer do.
-- `bhr_merge` (44,050 cells alone) and the lane's own logic (step control and alpha buffer with its four macros) are not laid out, because the merge is past the specification's 40,000-cell limit and neither splits into parts without an RTL change. Laid out whole as a check past the limit, the merge passed at both corners (*Synthesis*, section *Parts of the design that are not laid out*). The whole design is timed only by `make synth`, and paths between units only through the port budgets of the constraints.
+- The clock is met in the whole design by 31.3 ps after 25 ps of clock uncertainty, in the timing report of `make synth`. Paths whose RTL did not change moved by up to 145 ps between builds (the per-pattern counter select of the statistics, from +134.3 ps to -11.1 ps), so a later build can miss again. The synthesizer builds a plain add between registers as a chain of full adders that meets its own estimate of the layout but not the timing report, so the adds of the adaptation pipeline and the per-pattern increment are parallel-prefix adders whose levels carry the `keep` attribute, which another synthesizer may not honour.
+- `bhr_merge` (43,863 cells alone) and the lane's own logic (step control and alpha buffer with its four macros) are not laid out, because the merge is past the specification's 40,000-cell limit and neither splits into parts without an RTL change. Laid out whole as a check past the limit, the merge passed at both corners (*Synthesis*, section *Parts of the design that are not laid out*). The whole design is timed only by `make synth`, and paths between units only through the port budgets of the constraints.
 - Equivalence is proved only for the twelve laid-out units. The merge gave no answer within 1,800 s (from synthesis, with and without reset), and the full 32-pattern BMU, the lane and the top level were not proved.
 - The gate-level runs have no delays and no timing checks, run one test, and reset the netlist only from idle.
 - Throughput meets its limit with no cycle to spare (20,576 cycles back to back), because the 96-cycle schedule cost per sector is the whole margin.
