@@ -28,7 +28,10 @@ equiv_findings_re := ^(x|z|undriven|init|latch|full_case|parallel_case|stop)
 # netlist replaces the RTL: every power-up state of the netlist must act as some power-up state
 # of the RTL, with registers free to be merged, copied or moved. The macros are compared at their
 # pins, and the single clock is clk_i. With EQUIV_RESET=1 both designs are first held in reset
-# by rst_ni low for two clocks, so that only states reached from reset are compared.
+# by rst_ni low for two clocks, so that only states reached from reset are compared. An x of the
+# reference must be matched whatever value it takes, except with EQUIV_X_ANY=1, where it may take
+# whichever value the netlist gives (golden_x: dont_care). The reference writes a read past the end
+# of an array as x, and synthesis builds some value there.
 equiv_job_cmd = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -37,7 +40,7 @@ equiv_job_cmd = printf '%s\n' \
   "verilog_design2_top: '$(2)'" \
   "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),'$(lib)'))]" \
   "mode: replace" \
-  "golden_x: free" \
+  "golden_x: $(if $(filter 1,$(EQUIV_X_ANY)),dont_care,free)" \
   "coarse_cells: true" \
   "clock: ['clk_i']" \
   $(if $(filter 1,$(EQUIV_RESET)),"reset: {rst_ni: 0}" "reset_cycles: 2") \
