@@ -359,7 +359,7 @@ formal-sim:
 # list entry is a module with its parameters after a colon, separated by commas.
 EQUIV_LIST ?= $(if $(PNR_LIST),$(PNR_LIST),bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 \
   bhr_lane_acs:BACKWARD=1 bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_lane_ctrl \
-  bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
+  bhr_ingress bhr_bmu:PATTERNS=16 bhr_merge bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
 EQUIV_ROOT := $(BUILD)/equiv
 EQUIV_LAYOUT_ROOT ?= $(BUILD)/pnr
 UNIT ?=
@@ -371,6 +371,12 @@ EQUIV_ROUTED = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
 # EQUIV_RESET=1 compares the two designs only from reset.
 EQUIV_FROM ?= layout
 EQUIV_RESET ?=
+# Units whose RTL reads past the end of an array, which leaves the value open. Their proofs let
+# such an x take the value that the netlist gives (EQUIV_X_ANY).
+EQUIV_X_UNITS ?= bhr_merge
+EQUIV_X_ANY ?= $(if $(filter $(UNIT),$(EQUIV_X_UNITS)),1)
+EQUIV_NOTES = $(if $(filter 1,$(EQUIV_RESET)),$(comma) from reset)$(if $(filter \
+  1,$(EQUIV_X_ANY)),$(comma) x of the RTL as any value)
 EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)$(if $(filter synth,$(EQUIV_FROM)),-synth)
 # Modules that the layout places as parts stay boxes, and are proved as units of their own
 EQUIV_PARTS = $(PNR_PARTS_$(UNIT))
@@ -434,8 +440,7 @@ else
 	elif [ $$status -eq 2 ]; then verdict="failed: no answer"; \
 	elif [ $$status -eq 124 ] || [ $$status -eq 137 ]; then verdict="failed: time-out"; \
 	else verdict="failed: exit status $$status"; fi; \
-	echo "$$verdict $$elapsed s$(if $(filter 1,$(EQUIV_RESET)),$(comma) from reset)" \
-	  > $(EQUIV_DIR).result; \
+	echo "$$verdict $$elapsed s$(EQUIV_NOTES)" > $(EQUIV_DIR).result; \
 	echo "$(UNIT) $(PARAMS): $$verdict after $$elapsed s, log in $(EQUIV_DIR)/run.log"; \
 	[ $$status -eq 0 ]
 endif
@@ -512,7 +517,7 @@ synth: $(RTL_LIST)
 # Parts come before the layouts that place them.
 PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 \
   bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_lane_ctrl bhr_ingress bhr_bmu:PATTERNS=16 \
-  bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls
+  bhr_merge bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls
 PNR_ROOT := $(BUILD)/pnr
 # The specification's size past which a unit may be laid out reduced or in parts
 PNR_CELL_LIMIT := 40000
