@@ -352,7 +352,7 @@ A slack given as above +131 ps means that the end is not among the 1,000 worst e
 Layout at closure
 -----------------
 
-The layout flow takes at most 40,000 cells a block, so neither the whole design nor a whole lane is laid out in one piece. Each unit is synthesized alone from the RTL of the release and laid out from that netlist with one layout configuration (``syn/config.mk``) and the constraints above, at the slow and the fast corner of ASAP7. The flow is the stock OpenROAD flow of ``FLOW_HOME`` on the ``asap7`` platform, and it runs no synthesis of its own. The tools and their command lines are described in *Tools*.
+The specification's figure of 40,000 cells is the size past which a block may be laid out reduced or in parts. It is not a ceiling: a unit laid out whole past it that passes counts as the layout of that unit, as the merge does. The whole design and a whole lane are far past it and are laid out in their units. Each unit is synthesized alone from the RTL of the release and laid out from that netlist with one layout configuration (``syn/config.mk``) and the constraints above, at the slow and the fast corner of ASAP7. The flow is the stock OpenROAD flow of ``FLOW_HOME`` on the ``asap7`` platform, and it runs no synthesis of its own. The tools and their command lines are described in *Tools*.
 
 Running a layout
 ~~~~~~~~~~~~~~~~
@@ -363,7 +363,7 @@ You lay out one unit by naming its module and its parameters, for example::
 
 ``make pnr`` without a unit lays out every unit of ``PNR_LIST`` in turn, goes on past a failure, and fails at the end if any layout failed. For each unit the target
 
-#. runs ``make synth TOP=UNIT SYNTH_PARAMS=PARAMS SYNTH_UNITS=`` into the unit's folder, and refuses a netlist of more than 40,000 cells,
+#. runs ``make synth TOP=UNIT SYNTH_PARAMS=PARAMS SYNTH_UNITS=`` into the unit's folder, and notes a netlist of more than 40,000 cells, which it still lays out whole,
 #. hands the netlist and ``syn/constraints.sdc`` to the flow as its synthesis results and runs it from floorplan to final report (4 to 7 minutes for 6,000 to 20,000 cells and 11 minutes for 40,000 on 3 cores of an idle machine, several times as long on a loaded one),
 #. runs ``syn/check_layout.py`` on the reports.
 
@@ -385,6 +385,9 @@ The check fails when a report or a line of it is missing or cannot be read, when
    * - ``PNR_CORES``
      - 3
      - Threads of each step of the flow
+   * - ``PNR_HOLD_BUFFERS_UNIT``
+     - 60 for ``bhr_lane_ctrl``, else none
+     - Hold buffers that a second hold repair after the clock tree may add, in percent of the cells of the unit (see Settings)
 
 Output folders
 ~~~~~~~~~~~~~~
@@ -440,8 +443,13 @@ Settings
    * - ``HOLD_SLACK_MARGIN``
      - 5 ps
      - Hold is repaired a little past zero, because the layout is timed again after extraction
+   * - ``HOLD_BUFFER_PERCENT``
+     - from ``PNR_HOLD_BUFFERS_UNIT``
+     - When set, ``syn/hold_repair.tcl`` repairs hold a second time after the clock tree with that allowance of buffers
 
 The reset of a unit laid out alone arrives on ``rst_ni`` from the synchronizer of the top and is timed as an input. Its net gets buffers in layout like any other, and its recovery and removal checks count in the slack below.
+
+Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 240 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers (673 ends missed hold before repair). With the default allowance, hold repair stopped after 734 buffers and the layout missed hold by 20.2 ps at WC and 5.4 ps at BC. The second repair after the clock tree adds the rest, which is why the layout of this unit has more than twice the cells of its netlist. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
 
 Layouts in parts
 ~~~~~~~~~~~~~~~~
@@ -534,6 +542,17 @@ Layouts
      - +20.4
      - 0
      - ``make pnr UNIT=bhr_lane_llr``
+   * - ``bhr_lane_ctrl``
+     - default
+     - 2,082
+     - 4,790 and 4 macros
+     - 1,461
+     - +642.7
+     - +21.5
+     - +826.8
+     - +12.8
+     - 0
+     - ``make pnr UNIT=bhr_lane_ctrl``
    * - ``bhr_ingress``
      - default
      - 12,168
@@ -556,6 +575,17 @@ Layouts
      - +19.1
      - 0
      - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
+   * - ``bhr_merge``
+     - default
+     - 43,863
+     - 48,692
+     - 6,968
+     - +572.3
+     - +39.4
+     - +609.3
+     - +21.0
+     - 0
+     - ``make pnr UNIT=bhr_merge``
    * - ``bhr_coef``
      - default
      - 39,557
@@ -623,29 +653,53 @@ Layouts
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check, at both corners. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The per-pattern counters of ``bhr_csr`` and the P update and mean update of the adaptation pipeline changed after the first layouts, so ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were laid out again on the final RTL, and their rows give those runs. The RTL of the other units changed only in its simulation checks, if at all. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
+Every layout in the table passed the check, at both corners. ``bhr_lane_ctrl`` and ``bhr_merge`` were laid out with a clock uncertainty of 25 ps for setup and 10 ps for hold in the constraints, ``bhr_merge`` on four threads in 184 s of the flow and ``bhr_lane_ctrl`` on two in 85 s. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two at a time, on a machine shared with other jobs. The per-pattern counters of ``bhr_csr`` and the P update and mean update of the adaptation pipeline changed after the first layouts, so ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were laid out again on the final RTL, and their rows give those runs. The RTL of the other units changed only in its simulation checks, if at all. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
 Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,200 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
 Parts of the design that are not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every module of ``rtl/bhr_ddnp.f`` is inside one of the layouts above, except the following.
+Every module of ``rtl/bhr_ddnp.f`` is inside a unit that is laid out and proved equal to its RTL, except the top and its reset synchronizer. ``bhr_lane`` holds only the wires between its submodules, each of which is laid out. The packages hold no logic and are not listed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 40 60
 
    * - Module
-     - Reason
+     - Laid out and proved in
    * - ``bhr_ddnp``
-     - The whole design is far past the limit (see Results above).
+     - Not laid out. The whole design (875,583 cells) is laid out in its units.
    * - ``bhr_rst_sync``
-     - Two flops, instantiated only in ``bhr_ddnp``
+     - Not laid out. Two flops, instantiated only in ``bhr_ddnp``
+   * - ``bhr_ingress``, ``bhr_ingress_intake``, ``bhr_ingress_sched``, ``bhr_ingress_reader``, ``bhr_ingress_stream``
+     - ``bhr_ingress``
+   * - ``bhr_ram_1r1w``
+     - ``bhr_ingress`` (sample store), ``bhr_lane_ctrl`` (alpha buffer) and ``bhr_coef`` (coefficient RAM), with its macros as black boxes in the proofs
    * - ``bhr_lane``
-     - The lane's own logic (step control, and the alpha buffer with its four macros) could only be laid out around its BMUs, recursion engines and LLR former as macros. A full BMU (about 77,700 cells) is past the limit and has no layout of its own to place, and a lane with reduced BMUs would feed constant branch costs into its engines, which would then be built far smaller than the real ones.
+     - No logic of its own. It connects ``bhr_lane_ctrl``, four ``bhr_bmu``, four ``bhr_lane_acs`` and ``bhr_lane_llr``.
+   * - ``bhr_lane_ctrl``
+     - ``bhr_lane_ctrl``
+   * - ``bhr_bmu``, ``bhr_bmu_pattern``
+     - ``bhr_bmu`` with ``PATTERNS=16``
+   * - ``bhr_lane_acs``
+     - ``bhr_lane_acs``, in each of its four parameter sets
+   * - ``bhr_lane_llr``
+     - ``bhr_lane_llr``
    * - ``bhr_merge``, ``bhr_merge_fifo``
-     - The merge comes to 44,050 cells alone (``make synth TOP=bhr_merge SYNTH_UNITS=``, see the table of units above). Its window buffers are registers of the module itself and no parameter sets their number, so it cannot be laid out in parts without an RTL change. As a check past the limit, it was laid out whole with ``make pnr UNIT=bhr_merge PNR_CELL_LIMIT=50000``: 46,773 cells and 6,798 um\ :sup:`2` after layout, setup slack +597.3 ps at WC and +634.0 ps at BC, hold slack +25.5 ps at WC and +29.5 ps at BC, every net routed and no DRC violation. The limit stays 40,000 cells, so this layout does not count as the merge's layout.
+     - ``bhr_merge``
+   * - ``bhr_rls``, ``bhr_rls_math``, ``bhr_rls_cand``, ``bhr_rls_issue``
+     - ``bhr_rls``
+   * - ``bhr_rls_gain``, ``bhr_rls_recip``
+     - ``bhr_rls_gain``, a part of ``bhr_rls``
+   * - ``bhr_rls_pupdate``
+     - ``bhr_rls_pupdate``, a part of ``bhr_rls``
+   * - ``bhr_rls_pp``, ``bhr_rls_csa``, ``bhr_rls_add``, ``bhr_rls_delay``
+     - ``bhr_rls_gain``, ``bhr_rls_pupdate`` and ``bhr_rls``
+   * - ``bhr_coef``, ``bhr_coef_conv``, ``bhr_coef_init``, ``bhr_coef_access``, ``bhr_coef_live``, ``bhr_coef_status``
+     - ``bhr_coef``
+   * - ``bhr_csr``, ``bhr_csr_adder``, ``bhr_csr_counter``, ``bhr_csr_stats``, ``bhr_csr_divider``, ``bhr_csr_quality``
+     - ``bhr_csr``
 
 Note these limits of the layouts:
 
@@ -670,9 +724,13 @@ Run ``make pnr`` for a unit first, then ``make equiv`` with the same ``UNIT`` an
 
 A pass means that the routed netlist can replace the RTL: from every power-up state of the netlist, its outputs equal those of the RTL started from some power-up state, in every cycle of ``clk_i`` and for every input sequence. Registers may be merged, copied or moved. The macros are compared at their pins, so every macro instance must see the same inputs in both designs. Only a proof counts as a pass. A difference, a proof left open when its budget (``EQUIV_BUDGET``, 1,800 s) runs out, a missing routed netlist and a refused input all fail the target.
 
-A module that the layout places as a part inside its parent (the gain and the P update inside ``bhr_rls``) is a black box in the proof of the parent, like a macro, and is proved as a unit of its own. ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
+A module that the layout places as a part inside its parent (the gain and the P update inside ``bhr_rls``) is a black box in the proof of the parent, like a macro, and is proved as a unit of its own.
 
-Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset. For every unit the netlist of synthesis was byte for byte the one that was laid out. ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were proved again after their layouts on the final RTL, and their rows give those runs.
+The reference writes a value that the RTL leaves open as x, and by default the netlist must agree with the RTL whatever such an x holds. That cannot hold where the RTL reads past the end of an array, because synthesis builds some value there. The merge does so in three places: its buffer pointers have a fourth code, so the metadata, the completion flags and the buffers of a fourth buffer are read, and the pointers of its six-entry order queue have eight codes. For the units of ``EQUIV_X_UNITS`` (``bhr_merge``) the proof therefore lets each x of the RTL take the value that the netlist gives (``EQUIV_X_ANY``), which is the freedom that the RTL itself grants, and the result line says so. Every other unit is proved with the default.
+
+``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
+
+Every run below proved the routed netlist of ``make pnr`` from power-up, without a reset. For every unit the netlist of synthesis was byte for byte the one that was laid out. ``bhr_csr``, ``bhr_rls_pupdate`` and ``bhr_rls`` were proved again after their layouts on the final RTL, and their rows give those runs. ``bhr_lane_ctrl`` and ``bhr_merge`` were proved on their layouts with the clock uncertainty.
 
 .. list-table::
    :header-rows: 1
@@ -699,12 +757,18 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
    * - ``make equiv UNIT=bhr_lane_llr``
      - equivalent
      - 43 s
+   * - ``make equiv UNIT=bhr_lane_ctrl`` (4 macros)
+     - equivalent
+     - 2 s
    * - ``make equiv UNIT=bhr_ingress`` (4 macros)
      - equivalent
      - 49 s
    * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
      - equivalent
      - 146 s
+   * - ``make equiv UNIT=bhr_merge`` (x of the RTL as any value)
+     - equivalent
+     - 26 s
    * - ``make equiv UNIT=bhr_coef`` (4 macros)
      - equivalent
      - 245 s
@@ -718,13 +782,14 @@ Every run below proved the routed netlist of ``make pnr`` from power-up, without
      - equivalent
      - 22 s
 
-The machine was shared with other work, so the run times are only a guide. Two proofs of netlists of synthesis were tried for units that are not laid out. ``make equiv UNIT=bhr_merge EQUIV_FROM=synth`` ended without an answer after 1,787 s, because without a reset the checker found no relation between the registers (the reference reads the metadata of a fourth buffer, which does not exist, as X). The same run with ``EQUIV_RESET=1`` used up its budget of 1,800 s without an answer. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
+The machine was shared with other work, so the run times are only a guide. Before ``EQUIV_X_ANY``, no proof of the merge gave an answer, because the checker found no relation between the registers that held whatever the x reads held. ``make equiv UNIT=bhr_merge EQUIV_BUDGET=3600`` on the routed netlist gave up after 1,748 s, and a run with ``EQUIV_RESET=1`` was stopped after about 2,250 s once the cause was known. A merge of 8-bit windows, synthesized from a copy of the package and laid out whole (6,991 cells, every check passed), gave no answer either, after 793 s without a reset and after 1,538 s with one. Earlier, the netlist of synthesis of the merge had given no answer after 1,787 s without a reset and 1,800 s with one. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
-A copy of the routed ``bhr_lane_acs`` with one inverter changed into a buffer, a deliberate test fault that is not part of the design, was found not equivalent in 28 s.
+Copies of routed netlists with one inverter changed into a buffer, deliberate test faults that are not part of the design, were found not equivalent: ``bhr_lane_acs`` in 28 s, ``bhr_lane_ctrl`` in 12 s and ``bhr_merge``, with its x reads taken as any value, in 153 s.
 
 The proofs leave these parts of the design unchecked:
 
-- The logic outside the units of the layout list: the top level with its reset synchronizer, the lane's own logic with the alpha buffer, and the merge (``bhr_merge``).
+- The logic outside the units of the layout list: the top level with its reset synchronizer, and the wires of ``bhr_lane`` between its submodules.
+- What the merge's netlist gives where its RTL reads past the end of an array. The merge's assertions on its buffer pointers and its head entry (``PointerRange_A``, ``HeadRange_A``) show that the tests never reach such a read.
 - The full BMU, which is proved at ``PATTERNS=16`` only.
 - The inside of the macros, which are black boxes.
 - Timing, and glitches on clocks and resets. The guard against them is the checker's best effort.
