@@ -37,6 +37,9 @@ UNITS = [
     ("bhr_merge", ["bhr_merge"], ["formal_merge"]),
     ("bhr_ingress_sched", ["bhr_ingress_sched"], []),
     ("bhr_csr_stats", ["bhr_csr_stats"], ["csr_counters", "csr_apb", "csr_quality", "csr_map"]),
+    ("bhr_bmu", ["bhr_bmu", "bhr_bmu_pattern"], ["bmu_random", "bmu_corners", "bmu_parity"]),
+    ("bhr_lane", ["bhr_lane", "bhr_lane_acs", "bhr_lane_llr"],
+     ["lane_random", "lane_random_odd", "lane_back_to_back", "lane_corners", "lane_reset"]),
 ]
 
 # Top-level tests tried first for each unit, ahead of the order learned from earlier kills
@@ -46,8 +49,11 @@ FIRST = {
     "bhr_coef": ["bank_commands", "status_queue", "adapt_training_basic", "reset_pass_reads",
                  "init_partial_discard", "bank_field_after_discard", "bank_readback_after_reset"],
     "bhr_merge": ["smoke", "stall_out_of_order", "stall_phases"],
-    "bhr_ingress_sched": ["smoke", "sector_lengths", "stall_out_of_order", "throughput"],
+    "bhr_ingress_sched": ["smoke", "sector_lengths", "stall_out_of_order", "throughput",
+                          "snapshot_reuse"],
     "bhr_csr_stats": ["stats_random", "hazard_single_pattern", "error_clear_meeting"],
+    "bhr_bmu": ["smoke", "apriori_extremes", "erasure_bursts"],
+    "bhr_lane": ["smoke", "sector_lengths", "stall_out_of_order"],
 }
 
 # Lines that only carry payload (samples, bank values, LLRs) are left to the datapath mutants
@@ -297,7 +303,8 @@ def probe_one(row, own, top, sim, times, slack, keep, limit):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--sim", default="poppy")
+    parser.add_argument("--sim", default=os.environ.get("SIM"),
+                        help="simulator, as make's SIM (default: the SIM environment variable)")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--units", default="", help="units to run (default: all, in order)")
     parser.add_argument("--ids", default="", help="only these mutant ids")
@@ -327,6 +334,8 @@ def main():
     if args.summary:
         summarize(rows)
         return 0
+    if not args.sim:
+        parser.error("name the simulator with --sim or SIM")
     if args.eqy:
         for key in args.eqy.replace(",", " ").split():
             write_eqy(next(row for row in rows if row["id"] == key))
