@@ -38,7 +38,7 @@ UNITS = [
     ("bhr_ingress_sched", ["bhr_ingress_sched"], []),
     ("bhr_csr_stats", ["bhr_csr_stats"], ["csr_counters", "csr_apb", "csr_quality", "csr_map"]),
     ("bhr_bmu", ["bhr_bmu", "bhr_bmu_pattern"], ["bmu_random", "bmu_corners", "bmu_parity"]),
-    ("bhr_lane", ["bhr_lane", "bhr_lane_acs", "bhr_lane_llr"],
+    ("bhr_lane", ["bhr_lane", "bhr_lane_ctrl", "bhr_lane_acs", "bhr_lane_llr"],
      ["lane_random", "lane_random_odd", "lane_back_to_back", "lane_corners", "lane_reset"]),
 ]
 
