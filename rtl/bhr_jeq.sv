@@ -33,6 +33,7 @@ module bhr_jeq
     output logic                    pslverr_o
 );
 
+  logic rst_sync_n;
   logic rst_n;
 
   // Intake to the framing, configurations, registers and LMS
@@ -98,8 +99,15 @@ module bhr_jeq
   bhr_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .rst_no(rst_sync_n)
   );
+
+  // Hold the block in reset while the input is low
+  // The synchronizer's flops take a reset only on an edge of rst_ni or of the clock, so an input
+  // held low from power-up left them, and every check of the block, at an unknown value until
+  // the first clock edge. The AND asserts the block's reset from the input itself, and the
+  // release still comes through the synchronizer.
+  assign rst_n = rst_sync_n && rst_ni;
 
   // Take the samples
   bhr_jeq_intake u_intake (

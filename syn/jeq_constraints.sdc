@@ -34,9 +34,10 @@ set_output_delay -clock clk_i -max $output_max [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
 
 # Asynchronous reset
-# In the whole block rst_ni reaches only the clear pins of the reset synchronizer, whose two
-# flops take the metastable release, so no recovery or removal check from the port means
-# anything. A unit synthesized alone gets the synchronized reset on rst_ni, and there the port
+# In the whole block rst_ni reaches the clear pins of the reset synchronizer, whose two flops
+# take the metastable release, and the AND that asserts the block's reset with it. The AND's
+# output rises only with the synchronizer's, so no recovery or removal check from the port
+# means anything. A unit synthesized alone gets the synchronized reset on rst_ni, and there the port
 # stays timed like any other input. The design name is a plain string in OpenROAD and an object
 # in synthesis.
 set design_name [current_design]
