@@ -255,7 +255,7 @@ J moves the instants forward by the fraction of a symbol that brings them onto t
 Frequency carry
 ~~~~~~~~~~~~~~~
 
-A sector starts with the f that the previous sector (the last one not lost) had after its last placed group when that sector found its sync mark in a group whose tracking error was applied (the mark's last symbol in a group g with g + D at most its last group), never reached the clamp, and no ``RATIO`` write came between the two sectors' first beats. Otherwise it starts from ``RATIO``. After reset the first sector starts from ``RATIO``.
+A sector starts with the f that the previous sector (the last one not lost) had after its last placed group when that sector found its sync mark in a group whose tracking error was applied (the mark's last symbol in a group g with g + D at most its last group), never reached the clamp, and no ``RATIO`` write came between the two sectors' first beats. Otherwise it starts from ``RATIO``. A lost sector in between does not count as a first beat here, so a ``RATIO`` write before a lost sector cancels the carry into the next sector that takes a slot. After reset the first sector starts from ``RATIO``.
 
 LMS
 ~~~
@@ -282,9 +282,9 @@ A mark ends at symbol e when e - L + 1 >= 4A, the symbols e - L + 1 to e all hav
 Flow control
 ------------
 
-Data beats enter an output FIFO of 64 beats, and the last beat of each sector is held apart until the sector closes. When a data beat finds the FIFO full, it and every later data symbol of the sector are dropped, and the sector closes with ``OVERFLOW``. With ``m_axis_tready_i`` held high, no FIFO ever fills. Because a group is placed at most once per cycle, the FIFO absorbs any output stall of up to 64 cycles without loss, and longer stalls lose data only when the stall outlasts the FIFO's free space.
+Data beats enter an output FIFO of 64 beats, and the last beat of each sector is held apart until the sector closes. The FIFO is full when it holds 64 beats, even in a cycle in which a beat leaves it, so a data beat that arrives in that cycle finds it full. When a data beat finds the FIFO full, it and every later data symbol of the sector are dropped, and the sector closes with ``OVERFLOW``. With ``m_axis_tready_i`` held high, no FIFO ever fills. Because a group is placed at most once per cycle, the FIFO absorbs any output stall of up to 64 cycles without loss, and longer stalls lose data only when the stall outlasts the FIFO's free space.
 
-A sector's slot is freed when its last beat has been taken and its groups have all passed the block. Slots are used in order. A sector is lost only when 16 sectors hold slots at its first beat, which takes an output stall that lasts over 16 sector starts. With read gates of one beat each arriving back to back, a stall of 16 cycles is enough to lose a sector. With gates of G beats, a stall of about 16 G cycles is.
+A sector's slot is freed when its last beat has been taken and its groups have all passed the block, which is when the sector is reported (see `Readouts`_). The slot is free from the cycle after the later of the two. Slots are used in order. A sector is lost only when 16 sectors hold slots at its first beat, which takes an output stall that lasts over 16 sector starts. With read gates of one beat each arriving back to back, a stall of 16 cycles is enough to lose a sector. With gates of G beats, a stall of about 16 G cycles is.
 
 Registers
 ---------
@@ -437,12 +437,12 @@ Every counter is 32 bits and saturates at 2^32 - 1. ``SECTOR_COUNT`` and ``LOST_
 Readouts
 ~~~~~~~~
 
-A sector is reported when its end has passed the whole block, after its last beat has entered the output. The report writes ``LAST_TAG``, ``SYNC_POS``, ``SSE``, ``FINAL_FREQ`` and ``FINAL_PHASE`` in one cycle, and counts the sector's flags. ``SYNC_POS`` reads 0 with ``FOUND`` clear when no mark was found. ``FINAL_FREQ`` and ``FINAL_PHASE`` read 0 for a sector without groups.
+A sector is reported when its end has passed the whole block, after its last beat has entered the output. This is at most 32 cycles after the sector's last input beat was taken, whatever the output does, so the report can come before the last output beat is taken. The output may also close a sector long before its last input beat, when the data field ends early in the read gate. The report writes ``LAST_TAG``, ``SYNC_POS``, ``SSE``, ``FINAL_FREQ`` and ``FINAL_PHASE`` in one cycle, and counts the sector's flags. ``SYNC_POS`` reads 0 with ``FOUND`` clear when no mark was found. ``FINAL_FREQ`` and ``FINAL_PHASE`` read 0 for a sector without groups.
 
 Taps
 ~~~~
 
-A write of ``TAP[i]`` makes the written value pending for tap i. It replaces an earlier pending value of the same tap. The next first beat that takes a slot captures every pending value and clears them, and the captured values become taps when that sector starts, as `Initial taps`_ says. Up to four captured sets can wait for their sectors to start. While four wait, a ``TAP`` write waits (``pready_o`` low) until the oldest of them has started, which takes a few tens of cycles at most.
+A write of ``TAP[i]`` makes the written value pending for tap i. It replaces an earlier pending value of the same tap. A write with some strobes low takes the bytes it does not write from the value a read of ``TAP[i]`` returns in the cycle of the write, not from a pending value. The next first beat that takes a slot captures every pending value and clears them, and the captured values become taps when that sector starts, as `Initial taps`_ says. Up to four captured sets can wait for their sectors to start. While four wait, a ``TAP`` write waits (``pready_o`` low) until the oldest of them has started, which takes a few tens of cycles at most.
 
 A read returns the tap as the FIR last used it. Between sectors that is the value the next sector starts from, unless values were captured for it. A read during a sector returns the taps of a group of that sector.
 
