@@ -166,13 +166,17 @@ def main():
         futures = [pool.submit(mutant, row, sim, args.timeout) for row in order]
         for future in as_completed(futures):
             row, outcome, seconds, number = future.result()
+            # A row that does not build is accepted only while it still fails to build
             waived = row["status"].startswith("waived:")
+            stillborn = row["status"].startswith("does not build:")
             moved = f" (now line {number})" if number and str(number) != row["line"] else ""
-            label = outcome + (" (waived)" if outcome == "survived" and waived else "")
+            accepted = ((outcome == "survived" and waived)
+                        or (outcome == "build error" and stillborn))
+            label = outcome + (" (waived)" if accepted else "")
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {row['class']} "
                   f"{row['test']}: {label} ({seconds:.0f} s)", flush=True)
             counts[label] = counts.get(label, 0) + 1
-            if outcome != "killed" and not (outcome == "survived" and waived):
+            if outcome != "killed" and not accepted:
                 unresolved.append(row["id"])
 
     summary = ", ".join(f"{count} {label}" for label, count in sorted(counts.items()))
