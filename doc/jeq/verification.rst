@@ -110,3 +110,25 @@ Cover points
      - Register class (identifier, settings, ``STATUS``, ``CMD``, counters, readouts, taps, unmapped) crossed with read and write, and the error response.
    * - ``meeting_cg``
      - A write, a tap write and a counter clear in the cycle of a first beat, a ``STATUS`` clear in the cycle of a loss, a tap write that waits, a ``RATIO`` write between sectors, a reset in a sector and an access in the first cycle after it.
+
+Mutants
+-------
+
+The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`` (``m048`` to ``m077``), drawn by ``dv/mutants/draw.py`` with seed 6402 across every unit of ``rtl/bhr_jeq.f``, half of them in control logic. Each row runs the test that ``dv/mutants/tests.map`` names for its unit. That is a unit test, or ``jeq_smoke_frozen`` for the top level and the FIR, and ``jeq_lms_steps`` for the LMS. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which are the units whose test passes on the unchanged design and whose rows are all killed or accepted. The 23 rows of those units take about a minute on two jobs.
+
+.. list-table:: Outcomes of the equalizer's rows
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome
+     - Rows
+   * - Killed
+     - 21
+   * - Waived as equivalent
+     - ``m051`` (the sync position's reset value) and ``m064`` (the slot of a data beat in the output register), with the reasons in the table
+   * - Does not build
+     - ``m056``, which assigns an inverted state to an enum. ``make mutants`` accepts it only while its build fails.
+   * - Survived
+     - ``m062`` (the reset value of the timing loop's first period) and ``m065`` (the fields that the Viterbi leaves unused in a record). Both look equivalent, but neither has a test, a proof or a waiver yet, so ``bhr_jeq_timing`` and ``bhr_jeq_vit`` are not in ``MUTANT_UNITS``.
+   * - Not run
+     - The four rows of ``bhr_jeq_lms`` and ``bhr_jeq_lms_grad``, whose test ``jeq_lms_steps`` is a known issue
