@@ -40,8 +40,8 @@ JEQ_TESTS += \
   jeq_random_frozen:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60,+FREEZE
 
 # Open failures on the current RTL: the LMS gradient of every sector with LMS updates, and design
-# assertions that fire with a lost sector, after a short cut gate, and around a reset.
+# assertions that fire with a lost sector and after a short cut gate.
 KNOWN_ISSUE_TESTS += jeq_smoke jeq_sector_lengths jeq_full_length jeq_gate_ends jeq_sync_lanes \
   jeq_ratio_ends jeq_skew jeq_stall_lost jeq_back_to_back jeq_latency jeq_apb_during \
   jeq_freq_carry jeq_mode_switch jeq_asym_targets jeq_registers jeq_reset_mid jeq_random \
-  jeq_lms_steps jeq_stall_lost_frozen jeq_reset_mid_frozen jeq_random_frozen
+  jeq_lms_steps jeq_stall_lost_frozen jeq_random_frozen
