@@ -35,12 +35,14 @@ module bhr_jeq_intake
 
   localparam int unsigned Depth = SECTOR_QUEUE_DEPTH;
   localparam int unsigned FillWidth = $clog2(Depth + 1);
+  localparam int unsigned EntryWidth = $clog2(Depth);
   localparam int unsigned RowWidth = WINDOW_ADDR_W - $clog2(LANES);
   localparam int unsigned Rows = WINDOW_DEPTH / LANES;
   localparam logic [COUNT_W-1:0] BeatSamples = COUNT_W'(LANES);
   localparam logic [WINDOW_ADDR_W-1:0] HeldLimit = WINDOW_ADDR_W'(WINDOW_DEPTH - LANES);
 
   `BHR_ASSERT_INIT(RowsWhole_A, Rows * LANES == WINDOW_DEPTH)
+  `BHR_ASSERT_INIT(DepthPower_A, Depth == (1 << EntryWidth))
   `BHR_ASSERT_INIT(DataWidth_A, S_TDATA_W == READERS * LANES * SAMPLE_W)
 
   // Beat acceptance and framing
@@ -53,7 +55,7 @@ module bhr_jeq_intake
 
   // The input waits only while the synchronized reset holds the block.
   assign s_ready_o = rst_ni;
-  assign accept = s_valid_i;
+  assign accept = s_valid_i && s_ready_o;
   assign first_beat = accept && first_q;
   assign take = first_beat && slot_free_i;
   assign keep_beat = accept && (first_q ? slot_free_i : !drop_q);
@@ -129,39 +131,46 @@ module bhr_jeq_intake
   jeq_sector_t [Depth-1:0] queue_q, queue_d;
   logic [FillWidth-1:0] fill_q, fill_d;
   logic receiving;
-  logic [FillWidth-1:0] tail;
+  logic [EntryWidth-1:0] tail;
 
   // The newest entry is still receiving beats until its closing beat.
   assign receiving = (fill_q != '0) && !queue_q[tail].ended;
-  assign tail = fill_q - 1'b1;
+  assign tail = EntryWidth'(fill_q - 1'b1);
 
   always_comb begin
     jeq_sector_t [Depth-1:0] updated;
     logic [FillWidth-1:0] count;
+    logic [EntryWidth-1:0] newest;
 
     updated = queue_q;
     count   = fill_q;
+    newest  = tail;
 
-    // Add a beat to the sector being received
-    if (keep_beat && !first_q) begin
-      updated[tail].count = queue_q[tail].count + BeatSamples;
-      updated[tail].ended = s_last_i;
-    end
-
-    // Open a sector at its first beat
-    if (take) begin
-      updated[fill_q[$clog2(Depth)-1:0]] = '{slot: slot_next_i, base: wptr_q, count: BeatSamples,
-                                             ended: s_last_i};
-      count = fill_q + 1'b1;
-    end
-
-    // Drop the sector the timing unit has finished with
+    // Drop the closed sector first, so that a first beat in the same cycle can take its entry
     if (pop_i) begin
       for (int entry = 0; entry < Depth - 1; entry++) begin
         updated[entry] = updated[entry+1];
       end
       updated[Depth-1] = '0;
       count = count - 1'b1;
+      newest = newest - 1'b1;
+    end
+
+    // Add a beat to the sector being received
+    if (keep_beat && !first_q) begin
+      updated[newest].count = queue_q[tail].count + BeatSamples;
+      updated[newest].ended = s_last_i;
+    end
+
+    // Open a sector at its first beat
+    if (take) begin
+      updated[EntryWidth'(count)] = '{
+          slot: slot_next_i,
+          base: wptr_q,
+          count: BeatSamples,
+          ended: s_last_i
+      };
+      count = count + 1'b1;
     end
 
     queue_d = updated;
