@@ -50,8 +50,7 @@ module bhr_jeq_csr_counter #(
   `BHR_ASSERT_KNOWN(StepKnown_A, step_i)
   `BHR_ASSERT_KNOWN(ClearKnown_A, clear_i)
   // Start no attempt at the edge that releases the reset
-  // That edge still finds the count in reset, while a first beat held through the reset can
-  // already step it.
+  // That edge still finds the count in reset, whatever the step input shows then.
   `BHR_ASSERT(Counts_A, rst_ni && step_i && !clear_i && !(&count_q) |=> count_q == $past(count_q)
                         + 1'b1)
   `BHR_ASSERT(Saturates_A, &count_q && !clear_i |=> &count_q)

@@ -71,4 +71,4 @@ A ``TAP[i]`` write is passed to the LMS in the cycle it completes. Bytes that th
 Checks
 ------
 
-The block asserts the APB protocol of its inputs (setup before access, stable transfer while waiting), that only a ``TAP`` write waits, that ``pslverr_o`` comes only with ``pready_o``, that a tap write is never forwarded while the LMS asks to wait, and that the two kinds of first beat never meet. Each counter asserts its increment, its clear, its saturation and that it holds without an event. The increment check starts no attempt at the clock edge that releases the reset, because a first beat held through the reset already steps the counter's input at that edge, while the counter still takes its reset value.
+The block asserts the APB protocol of its inputs (setup before access, stable transfer while waiting), that only a ``TAP`` write waits, that ``pslverr_o`` comes only with ``pready_o``, that a tap write is never forwarded while the LMS asks to wait, and that the two kinds of first beat never meet. Each counter asserts its increment, its clear, its saturation and that it holds without an event. The increment check starts no attempt at the clock edge that releases the reset, because that edge still finds the counter in reset, whatever its inputs show.
