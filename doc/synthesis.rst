@@ -365,7 +365,7 @@ The gain path started at the shift h as it travelled with the update, shifted th
 - The denominator decodes K one-hot and forms 2^28 - 2^(28-K) a stage early, as the P update does.
 - Every add segment of the adaptation pipeline, the denominator add and the per-pattern increment of the statistics are parallel-prefix adders (``bhr_prefix_add``). The levels of the prefix carry the ``keep`` attribute, because without it synthesis rebuilt the gates as a chain of full adders again.
 
-Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``Denominator_A`` and ``GainShift_A`` compare the selected values with the plain shifts in every update of the simulation. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute) and about 4,300 more in the whole design.
+Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``GainShift_A`` and ``Denominator_A`` compare the selected values with the plain shifts in every update of the simulation, the latter in every update with s >= 0. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute) and about 4,300 more in the whole design.
 
 Earlier, before the clock uncertainty was set, the P update, the mean update and the per-pattern counters were retimed in the same way. The P update and the mean update shifted an operand by K and added the rounding constant 2^(K-1) before their first add segment. The mean update now shifts the source means by K and forms 2^(K-1) in stage 1, as the inputs are registered, and the P update decodes K one-hot a stage early and takes its second step as A1 + (A1 >>> K) + A1[K-1], which equals (A1 (2^K + 1) + 2^(K-1)) >>> K. The per-pattern counter read one of 64 counts, added one and wrote the result back to all 64 counters in one cycle. It now reads its count a cycle ahead, from the event one stage short of the counters, and takes the value that the write or clear of that cycle leaves when both events name the same counter. The count reaches its register in the same cycle as before, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
 
