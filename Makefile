@@ -59,7 +59,9 @@ ACCURACY_ARGS ?=
 MUTANT_UNITS ?= bhr_ingress_intake bhr_ingress_sched bhr_ingress_reader bhr_ingress_stream \
   bhr_bmu_pattern bhr_lane_ctrl bhr_lane_llr bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
   bhr_coef_conv bhr_coef_init bhr_coef_status bhr_csr bhr_csr_quality bhr_rls bhr_rls_cand \
-  bhr_rls_issue bhr_rls_math bhr_rls_gain bhr_rls_recip
+  bhr_rls_issue bhr_rls_math bhr_rls_gain bhr_rls_recip bhr_jeq_csr bhr_jeq_frame_sync \
+  bhr_jeq_frame_out bhr_jeq_frame_fifo bhr_jeq_frame_sse bhr_jeq_interp bhr_jeq_zps \
+  bhr_jeq_vit_branch bhr_jeq_vit_surv
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 600
 
@@ -113,7 +115,7 @@ help:
 	@echo "  test        every test of dv/tests.mk, dv/unit.mk and dv/jeq/*.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  regress     the all-features regression on SEEDS seeds from REGRESS_FIRST_SEED"
-	@echo "  coverage    the tests under Verilator: lines, branches and cover points of the design"
+	@echo "  coverage    the detector's tests under Verilator: lines, branches and cover points"
 	@echo "  formal      the proofs of formal/*.sby but those named *_full, then their harnesses"
 	@echo "  formal-full every proof of formal/*.sby, then the harnesses (not in CI)"
 	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
@@ -268,16 +270,19 @@ regress: $(RTL_LIST)
 	@$(call summarize,$(REGRESS_NAMES))
 
 # Coverage
-# Every test runs, and the figures are written even when one fails, but the target then fails.
-# Stale exclusions stop the target before the tests, because they would hide other lines.
+# Every test of the detector runs, and the figures are written even when one fails, but the target
+# then fails. Stale exclusions stop the target before the tests, because they would hide other
+# lines. The equalizer's tests and files are not part of these figures.
 COVERAGE_LIMIT ?= 90
 COVERAGE_UNHIT := dv/coverage_unhit.txt
 # Build at most three coverage testbenches at once. The simulator needs up to 4.6 GB for tb_top
 # alone and the compiler up to 3 GB for each of its pieces, and six builds at once ran out of
 # 23 GB of memory.
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? 3 : $(JOBS) )))
-RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(RTL_LIST) 2>/dev/null))
-COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' covergroup dv)
+COVERAGE_TESTS := $(foreach test,$(TESTS) $(UNIT_TESTS),$(call test_name,$(test)))
+RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(DDNP_RTL_LIST) 2>/dev/null))
+COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' --exclude-dir=jeq \
+  covergroup dv)
 # The BMU's lines and branches are measured in tb_bmu alone. Its instances in tb_top and tb_lane
 # are built without coverage points, because their counters made these two builds take most of
 # the time of make coverage.
@@ -287,11 +292,20 @@ COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
 # and the RAM wrapper, whose every instance is a macro model
 COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/bhr_ddnp.sv rtl/lib/bhr_ram_1r1w.sv
 
+.PHONY: coverage-tests
+coverage-tests:
+	@echo "Running $(words $(COVERAGE_TESTS)) tests of the detector ($(SIM), $(JOBS) jobs, seed $(SEED))"
+	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) \
+	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
+	@$(call summarize,$(COVERAGE_TESTS),$(KNOWN_ISSUE_TESTS))
+
 coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
 	@$(call coverage_exclusions_cmd,$(COVERAGE_EXCLUSIONS))
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS); status=$$?; \
+	@$(MAKE) --no-print-directory coverage-tests SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS); \
+	status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
 	echo "Merging $${#data[@]} coverage files"; \
@@ -423,7 +437,7 @@ formal-sim:
 # list entry is a module with its parameters after a colon, separated by commas.
 EQUIV_LIST ?= $(if $(PNR_LIST),$(PNR_LIST),bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 \
   bhr_lane_acs:BACKWARD=1 bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_lane_ctrl \
-  bhr_ingress bhr_bmu:PATTERNS=16 bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
+  bhr_ingress bhr_bmu:PATTERNS=16 bhr_merge bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls)
 EQUIV_ROOT := $(BUILD)/equiv
 EQUIV_LAYOUT_ROOT ?= $(BUILD)/pnr
 UNIT ?=
@@ -435,6 +449,12 @@ EQUIV_ROUTED = $(EQUIV_LAYOUT)/results/asap7/$(UNIT)/base/6_final.v
 # EQUIV_RESET=1 compares the two designs only from reset.
 EQUIV_FROM ?= layout
 EQUIV_RESET ?=
+# Units whose RTL reads past the end of an array, which leaves the value open. Their proofs let
+# such an x take the value that the netlist gives (EQUIV_X_ANY).
+EQUIV_X_UNITS ?= bhr_merge
+EQUIV_X_ANY ?= $(if $(filter $(UNIT),$(EQUIV_X_UNITS)),1)
+EQUIV_NOTES = $(if $(filter 1,$(EQUIV_RESET)),$(comma) from reset)$(if $(filter \
+  1,$(EQUIV_X_ANY)),$(comma) x of the RTL as any value)
 EQUIV_DIR = $(EQUIV_ROOT)/$(EQUIV_TAG)$(if $(filter synth,$(EQUIV_FROM)),-synth)
 # Modules that the layout places as parts stay boxes, and are proved as units of their own
 EQUIV_PARTS = $(PNR_PARTS_$(UNIT))
@@ -498,8 +518,7 @@ else
 	elif [ $$status -eq 2 ]; then verdict="failed: no answer"; \
 	elif [ $$status -eq 124 ] || [ $$status -eq 137 ]; then verdict="failed: time-out"; \
 	else verdict="failed: exit status $$status"; fi; \
-	echo "$$verdict $$elapsed s$(if $(filter 1,$(EQUIV_RESET)),$(comma) from reset)" \
-	  > $(EQUIV_DIR).result; \
+	echo "$$verdict $$elapsed s$(EQUIV_NOTES)" > $(EQUIV_DIR).result; \
 	echo "$(UNIT) $(PARAMS): $$verdict after $$elapsed s, log in $(EQUIV_DIR)/run.log"; \
 	[ $$status -eq 0 ]
 endif
@@ -583,7 +602,7 @@ synth: $(RTL_LIST)
 # Parts come before the layouts that place them.
 PNR_LIST ?= bhr_csr bhr_lane_acs bhr_lane_acs:CHAINED=1 bhr_lane_acs:BACKWARD=1 \
   bhr_lane_acs:BACKWARD=1,CHAINED=1 bhr_lane_llr bhr_lane_ctrl bhr_ingress bhr_bmu:PATTERNS=16 \
-  bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls
+  bhr_merge bhr_coef bhr_rls_gain bhr_rls_pupdate bhr_rls
 PNR_ROOT := $(BUILD)/pnr
 # The specification's size past which a unit may be laid out reduced or in parts
 PNR_CELL_LIMIT := 40000
