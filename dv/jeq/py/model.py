@@ -19,9 +19,10 @@ STATES = 4
 DELAY_TRK = 24
 DELAY_ACQ = 14
 DELAY_LMS = 20
+ZPS_FIRST = 4
 ZPS_GROUPS = 4
-ZPS_APPLY = 24
-ACQ_MIN = 24
+ZPS_APPLY = 28
+ACQ_MIN = 28
 
 POS_ONE = 1 << 16
 FREQ_ONE = 1 << 24
@@ -52,7 +53,7 @@ class LoopConfig:
 
     acq_groups: int = 64
     zps: bool = True
-    zps_first: int = 0
+    zps_first: int = ZPS_FIRST
     zps_apply: int = ZPS_APPLY
 
     # Study only: acquisition decisions follow the preamble's own cycle instead of the sign table
@@ -274,10 +275,9 @@ class Loop:
     def placeable(self, instants):
         last = instants[-1]
         for r in range(READERS):
-            delay = (self.config.r1_delay, self.config.r2_delay)[r]
             x = last + (self.config.r2_frac * 1024 if r == 1 else 0)
             whole = int(x) >> 16 if self.fixed else math.floor(x / POS_ONE)
-            if whole + 4 - delay >= len(self.samples[r]):
+            if whole + 4 >= len(self.samples[r]):
                 return False
         return True
 

@@ -46,13 +46,11 @@ SYNC_SECTORS = 40
 WIDTHS = (("u", 12), ("fir_sum", 0), ("y", 16), ("E", 25), ("e", 12), ("gradient", 0), ("w", 20))
 
 # Zero-phase start as specified, and from groups 4 to 7 with the jump before group 28
-VARIANTS = {"specified": {"zps_first": 0, "zps_apply": 24}, "late": {"zps_first": 4, "zps_apply": 28},
-            "late-cycle": {"zps_first": 4, "zps_apply": 28, "cycle": True}}
+VARIANTS = {"earlier": {"zps_first": 0, "zps_apply": 24}, "specified": {}, "cycle": {"cycle": True}}
+DESCRIPTIONS = {"earlier": "zero-phase start from groups 0 to 3, jump before group 24, as first drafted",
+                "specified": "as specified", "cycle": "as specified with decisions from the preamble cycle"}
 
-DESCRIPTIONS = {"specified": "as specified", "late": "zero-phase start from groups 4 to 7",
-                "late-cycle": "zero-phase start from groups 4 to 7 and decisions from the preamble cycle"}
-
-# Zero-phase start of the LMS, tracking and fixed-point runs
+# Design of the LMS, tracking and fixed-point runs
 LOOP_VARIANT = "specified"
 
 SHARED = {}
@@ -122,7 +120,7 @@ def preamble_lock(target, taps, main, seeds=4, groups=512):
         gate = channel2.read_gate(replace(channel, preamble_bits=4 * groups + 64, data_bits=64,
                                           phase=0.25 * index + 0.1), REFERENCE_SEED + 10 + index)
         config = aligned(gate, LoopConfig(target=target, period=channel.ratio, kp_acq=6, ki_acq=8, main_tap=main,
-                                          acq_groups=groups, freeze=True, **VARIANTS["late-cycle"]))
+                                          acq_groups=groups, freeze=True, **VARIANTS["cycle"]))
         trace = model.Loop(config, gate.samples, taps=taps).run(max_groups=groups)
         error, _ = timing_errors(trace, gate, config)
         means.append(float(np.mean(error[groups // 2:])))
