@@ -73,7 +73,7 @@ A read gate holds, in order, the preamble (NRZ 1100 repeated, 256 bits unless st
 Sector files
 ------------
 
-``make jeq-sectors`` writes the read gates of one track under ``build/jeq/sectors``: ``sector_NNN.txt`` for the testbench and ``sector_NNN.truth`` for the measurement. ``JEQ_SECTOR_ARGS`` passes the writer's options (``--sectors``, ``--bits``, ``--preamble``, ``--offset``, ``--snr``, ``--target``, ``--gains``, ``--mu``, ``--main-tap``, ``--freeze``, ``--seed``). All sectors of a run share the frequency offset, and each draws its own initial phase, as consecutive sectors of one track do. Every file is text, one item per line. Blank lines and anything after ``#`` are ignored.
+``make jeq-sectors`` writes the read gates of one track under ``build/jeq/sectors``: ``sector_NNN.txt`` for the testbench and ``sector_NNN.truth`` for the measurement. ``JEQ_SECTOR_ARGS`` passes the writer's options (``--sectors``, ``--bits``, ``--preamble``, ``--offset``, ``--snr``, ``--target``, ``--gains``, ``--mu``, ``--main-tap``, ``--freeze``, ``--sync-tol``, ``--taps``, ``--seed``). Their defaults are the settings of :doc:`loop_study`, and the first sector starts from the joint MMSE taps unless you ask for ``--taps reset``. All sectors of a run share the frequency offset, and each draws its own initial phase, as consecutive sectors of one track do. Every file is text, one item per line. Blank lines and anything after ``#`` are ignored.
 
 A sector file holds, in order:
 

@@ -3,7 +3,7 @@ Equalizer loop study
 
 The loop gains, the LMS step and the checks of the fixed-point widths of bhr_jeq come from a group-by-group model of the timing loop, interpolator, joint FIR, tentative Viterbi and LMS in ``dv/jeq/py/model.py``, run on the two-reader channel of :doc:`channel`. The model follows the *Arithmetic* section of :doc:`interface` step by step, with D = 24, D_acq = 14 and D_lms = 20, in double precision or in the fixed point of that section. Every figure on this page is from the double-precision model at the channel's operating point (SNR 20 dB, raw bit-error rate 1.1 x 10^-2) with the ``[16, 32, 16]`` target, unless it says otherwise.
 
-You run the study with ``make jeq-study``. It uses about three minutes of processor time on two jobs (4 minutes 23 seconds on a loaded machine), with 20 sectors a point for acquisition, 8 sectors for tracking and two tracks of 2 sectors, and writes ``study.json`` under ``build/jeq/study``. ``make jeq-study-full`` runs the counts given on this page (40 sectors a point, 40 tracking sectors, two tracks of 20 sectors, four LMS runs) and the gain and step sweeps, in about 20 minutes. ``JEQ_STUDY_ARGS=--design cycle`` runs the LMS, tracking and fixed-point stages with the change of the preamble decisions proposed below, and ``--design earlier`` with the zero-phase start of the first draft of the specification. The study exits with an error while any target is missed, and lists each one.
+You run the study with ``make jeq-study``. It takes about two and a half minutes on two jobs (2 minutes 18 seconds, and 4 minutes 23 seconds on a heavily loaded machine), with 20 sectors a point for acquisition, 8 sectors for tracking and two tracks of 2 sectors, and writes ``study.json`` under ``build/jeq/study``. ``make jeq-study-full`` runs the counts given on this page (40 sectors a point, 40 tracking sectors, two tracks of 20 sectors, four LMS runs) and the gain and step sweeps, in about 20 minutes. ``JEQ_STUDY_ARGS=--design cycle`` runs the LMS, tracking and fixed-point stages with the change of the preamble decisions proposed below, and ``--design earlier`` with the zero-phase start of the first draft of the specification. The study exits with an error while any target is missed, and lists each one.
 
 Chosen settings
 ---------------

@@ -291,7 +291,7 @@ def main(argv=None):
     parser.add_argument("--offset", type=float, default=0.0, help="ADC frequency offset, 0.002 is 0.2%%")
     parser.add_argument("--snr", type=float, default=ChannelConfig.snr_db)
     parser.add_argument("--target", type=int, nargs=3, default=(16, 32, 16))
-    parser.add_argument("--gains", type=int, nargs=4, default=(4, 4, 5, 6), metavar=("KP_ACQ", "KI_ACQ", "KP_TRK",
+    parser.add_argument("--gains", type=int, nargs=4, default=(5, 4, 5, 6), metavar=("KP_ACQ", "KI_ACQ", "KP_TRK",
                                                                                       "KI_TRK"))
     parser.add_argument("--mu", type=int, default=8)
     parser.add_argument("--main-tap", type=int, default=4)
