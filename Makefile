@@ -71,6 +71,7 @@ include dv/unit.mk
 JEQ_TESTS :=
 JEQ_UNIT_TESTS :=
 -include dv/jeq/tests.mk
+include dv/jeq/acc/acc.mk
 include dv/jeq/unit.mk
 
 ifeq ($(filter $(SIM),$(SIMULATORS)),)
