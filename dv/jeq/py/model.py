@@ -450,7 +450,8 @@ class Loop:
         trace.ideal = d_all
         trace.errors = errors
         trace.taps = self.taps.copy()
-        trace.final_freq = self.freq
+        # The error of a group that could not be placed has already moved f, so carry the last placed group's
+        trace.final_freq = trace.freqs[-1] if trace.freqs else self.freq
         return trace
 
     @staticmethod
