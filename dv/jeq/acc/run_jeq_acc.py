@@ -20,6 +20,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 PY_DIR = os.path.join(os.path.dirname(HERE), "py")
 sys.path.insert(0, PY_DIR)
 
+import measure  # noqa: E402
 import sectors  # noqa: E402
 
 PLUSARGS_TOKEN = "@PLUSARGS@"
@@ -238,6 +239,26 @@ def measure_track(args, sector_dir, dump_dir, track):
     return rows, output
 
 
+def compare_fixed(sector_dir, dump_dir, track):
+    """First group or symbol at which each dump parts from the fixed-point model's run, or None."""
+    files = sorted(os.path.join(sector_dir, track.name, name)
+                   for name in os.listdir(os.path.join(sector_dir, track.name)) if name.endswith(".txt"))
+    parts = []
+    for path, (sector, loop, trace) in zip(files, measure.run_model(files, fixed=True)):
+        expected = measure.model_dump(sector, loop, trace, True)
+        dump = sectors.read_dump(os.path.join(dump_dir, track.name, os.path.basename(path)[:-len(".txt")] + ".dump"))
+        group = next((index for index, (a, b) in enumerate(zip(expected.groups, dump.groups)) if a != b), None)
+        if group is None and len(expected.groups) != len(dump.groups):
+            group = min(len(expected.groups), len(dump.groups))
+        symbol = next((index for index, (a, b) in enumerate(zip(expected.symbols, dump.symbols)) if a != b), None)
+        if symbol is None and len(expected.symbols) != len(dump.symbols):
+            symbol = min(len(expected.symbols), len(dump.symbols))
+        same_state = (expected.found, expected.sync, expected.final_freq) == (dump.found, dump.sync,
+                                                                              dump.final_freq)
+        parts.append({"group": group, "symbol": symbol, "same_state": same_state})
+    return parts
+
+
 def pooled(values):
     values = [value for value in values if not math.isnan(value)]
     return math.sqrt(sum(value * value for value in values) / len(values)) if values else float("nan")
@@ -293,6 +314,10 @@ def tracking_figures(report, label, rows):
                   % (label, min((row["snr"] for row in rows if row["found"]), default=float("nan")),
                      max((row["snr"] for row in rows if row["found"]), default=float("nan")), worst, len(losses)),
                   bool(losses) and worst <= LOSS_LIMIT)
+    clean = [row["loss"] for row in rows if row["found"] and row["slips"] == 0 and not math.isnan(row["loss"])]
+    report.figure("%s: loss against the double-precision model %.2f dB at most over the %d sectors with a mark and "
+                  "no cycle slip (target within 0.3 dB)" % (label, max(clean, default=float("nan")), len(clean)),
+                  bool(clean) and max(clean) <= LOSS_LIMIT)
     track = [row["track_rms"] for row in rows if row["found"]]
     report.info("%s: tracking RMS timing error %.1f%% pooled, worst %.1f%%"
                 % (label, 100 * pooled(track), 100 * max(track, default=float("nan"))))
@@ -428,6 +453,22 @@ def main(argv=None):
         return 1
     say("measurement took %.0f s" % (time.time() - start))
 
+    # Compare every dump with the fixed-point model run on the same files
+    start = time.time()
+    try:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            parts_of = dict(zip((track.name for track in tracks), pool.map(
+                lambda track: compare_fixed(sector_dir, dump_dir, track), tracks)))
+    except (OSError, sectors.FormatError) as error:
+        say("FAILED, the dumps could not be compared with the fixed-point model: %s" % error)
+        return 1
+    for track in tracks:
+        for row, part in zip(rows_of[track.name], parts_of[track.name]):
+            row["fixed_group"] = part["group"]
+            row["fixed_symbol"] = part["symbol"]
+            row["fixed_same"] = part["group"] is None and part["symbol"] is None and part["same_state"]
+    say("compared with the fixed-point model in %.0f s" % (time.time() - start))
+
     # Data off the written bits in a sector that never slipped are delivered at the wrong place. After a
     # slip they are off because the loop lost the symbol count, which the slip figure reports.
     for track in tracks:
@@ -441,6 +482,14 @@ def main(argv=None):
 
     # Report every figure against its target
     report = Report()
+    all_rows = [row for track in tracks for row in rows_of[track.name]]
+    report.info("dumps identical to the fixed-point model (groups, symbols, sync and final frequency): %d of %d"
+                % (sum(1 for row in all_rows if row["fixed_same"]), len(all_rows)))
+    for track in tracks:
+        for row in rows_of[track.name]:
+            if not row["fixed_same"]:
+                report.info("  %s/%s parts from the fixed-point model at group %s, data symbol %s"
+                            % (track.name, row["sector"], row["fixed_group"], row["fixed_symbol"]))
     if args.profile == "accuracy":
         report_accuracy(report, tracks, rows_of)
     else:
