@@ -212,7 +212,7 @@ package bhr_jeq_acc_pkg;
         if (words.size() != BeatSamples) fail(path, number, "a beat holds eight samples");
         for (int sample = 0; sample < BeatSamples; sample ++) begin
           if (!to_int(words[sample], value) || value < -128 || value > 127) begin
-            fail(path, number, "a sample lies outside -128..127");
+            fail(path, number, "expected a sample in -128..127");
           end
           data[8*sample+:8] = value[7:0];
         end

@@ -469,20 +469,28 @@ def main(argv=None):
             row["fixed_same"] = part["group"] is None and part["symbol"] is None and part["same_state"]
     say("compared with the fixed-point model in %.0f s" % (time.time() - start))
 
-    # Data off the written bits in a sector that never slipped are delivered at the wrong place. After a
-    # slip they are off because the loop lost the symbol count, which the slip figure reports.
+    # Data off the written bits are delivered at the wrong place unless a cycle slip moved them or the
+    # double-precision model finds the same false mark on the same samples. Those two are figures.
+    false_marks = []
     for track in tracks:
         for row in rows_of[track.name]:
-            if row["found"] and row["best_shift"] != 0 and row["slips"] == 0:
-                failures.append("%s/%s: data lie %d symbols off the written bits without a cycle slip"
-                                % (track.name, row["sector"], row["best_shift"]))
-            elif row["found"] and row["best_shift"] != 0:
-                say("%s/%s: data lie %d symbols off after %d cycle slips" % (track.name, row["sector"],
-                                                                              row["best_shift"], row["slips"]))
+            if not row["found"] or row["best_shift"] == 0:
+                continue
+            where = "%s/%s: data lie %d symbols off" % (track.name, row["sector"], row["best_shift"])
+            if row["slips"]:
+                say("%s after %d cycle slips" % (where, row["slips"]))
+            elif row["sync"] == row["model_sync"]:
+                say("%s after a false mark at %d, which the model finds too" % (where, row["sync"]))
+                false_marks.append(row)
+            else:
+                failures.append("%s, with no cycle slip and the mark at %d where the model finds it at %d"
+                                % (where, row["sync"], row["model_sync"]))
 
     # Report every figure against its target
     report = Report()
     all_rows = [row for track in tracks for row in rows_of[track.name]]
+    report.figure("false marks %d in %d sectors (data off the written bits without a cycle slip, target none)"
+                  % (len(false_marks), len(all_rows)), not false_marks)
     report.info("dumps identical to the fixed-point model (groups, symbols, sync and final frequency): %d of %d"
                 % (sum(1 for row in all_rows if row["fixed_same"]), len(all_rows)))
     for track in tracks:
