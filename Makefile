@@ -74,6 +74,7 @@ JEQ_TESTS :=
 JEQ_UNIT_TESTS :=
 -include dv/jeq/tests.mk
 include dv/jeq/acc/acc.mk
+include dv/jeq/py/study.mk
 include dv/jeq/unit.mk
 
 ifeq ($(filter $(SIM),$(SIMULATORS)),)
