@@ -68,14 +68,13 @@ MUTANT_TIMEOUT ?= 600
 include tools/tools.mk
 include dv/tests.mk
 include dv/unit.mk
-# The equalizer's lists add entries of the same form to JEQ_TESTS and JEQ_UNIT_TESTS. The
-# top-level list is optional only while its testbench is being built.
+# The equalizer's lists add entries of the same form to JEQ_TESTS and JEQ_UNIT_TESTS
 JEQ_TESTS :=
 JEQ_UNIT_TESTS :=
--include dv/jeq/tests.mk
+include dv/jeq/tests.mk
+include dv/jeq/unit.mk
 include dv/jeq/acc/acc.mk
 include dv/jeq/py/study.mk
-include dv/jeq/unit.mk
 
 ifeq ($(filter $(SIM),$(SIMULATORS)),)
 $(error SIM=$(SIM) is not one of: $(SIMULATORS))
