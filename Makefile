@@ -61,7 +61,7 @@ MUTANT_UNITS ?= bhr_ingress_intake bhr_ingress_sched bhr_ingress_reader bhr_ingr
   bhr_coef_conv bhr_coef_init bhr_coef_status bhr_csr bhr_csr_quality bhr_rls bhr_rls_cand \
   bhr_rls_issue bhr_rls_math bhr_rls_gain bhr_rls_recip bhr_jeq_csr bhr_jeq_frame_sync \
   bhr_jeq_frame_out bhr_jeq_frame_fifo bhr_jeq_frame_sse bhr_jeq_interp bhr_jeq_zps \
-  bhr_jeq_vit_branch bhr_jeq_vit_surv
+  bhr_jeq_vit_branch bhr_jeq_vit_surv bhr_jeq_lms_grad
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 600
 

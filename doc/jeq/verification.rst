@@ -114,7 +114,7 @@ Cover points
 Mutants
 -------
 
-The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`` (``m048`` to ``m077``), drawn by ``dv/mutants/draw.py`` with seed 6402 across every unit of ``rtl/bhr_jeq.f``, half of them in control logic. Each row runs the test that ``dv/mutants/tests.map`` names for its unit. That is a unit test, or ``jeq_smoke_frozen`` for the top level and the FIR, and ``jeq_lms_steps`` for the LMS. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which are the units whose test passes on the unchanged design and whose rows are all killed or accepted. The 23 rows of those units take about a minute on two jobs.
+The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`` (``m048`` to ``m077``), drawn by ``dv/mutants/draw.py`` with seed 6402 across every unit of ``rtl/bhr_jeq.f``, half of them in control logic. Each row runs the test that ``dv/mutants/tests.map`` names for its unit, a unit test, ``jeq_smoke_frozen`` for the top level and the FIR, or ``jeq_lms_steps`` for the LMS. ``m057`` runs ``jeq_apb_during_frozen`` instead, because ``jeq_lms_steps`` writes no tap. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which are the units whose rows are all killed or accepted. Their 25 rows take about a minute and a half on two jobs.
 
 .. list-table:: Outcomes of the equalizer's rows
    :header-rows: 1
@@ -123,12 +123,10 @@ The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`
    * - Outcome
      - Rows
    * - Killed
-     - 21
+     - 24
    * - Waived as equivalent
      - ``m051`` (the sync position's reset value) and ``m064`` (the slot of a data beat in the output register), with the reasons in the table
    * - Does not build
      - ``m056``, which assigns an inverted state to an enum. ``make mutants`` accepts it only while its build fails.
    * - Survived
-     - ``m062`` (the reset value of the timing loop's first period) and ``m065`` (the fields that the Viterbi leaves unused in a record). Both look equivalent, but neither has a test, a proof or a waiver yet, so ``bhr_jeq_timing`` and ``bhr_jeq_vit`` are not in ``MUTANT_UNITS``.
-   * - Not run
-     - The four rows of ``bhr_jeq_lms`` and ``bhr_jeq_lms_grad``, whose test ``jeq_lms_steps`` is a known issue
+     - ``m062`` (the reset value of the timing loop's first period), ``m063`` (a 1-bit cast in the LMS's count of captured sets, which the 3-bit sum widens again) and ``m065`` (the fields that the Viterbi leaves unused in a record). All three look equivalent, but none has a test, a proof or a waiver yet, so ``bhr_jeq_timing``, ``bhr_jeq_lms`` and ``bhr_jeq_vit`` are not in ``MUTANT_UNITS``.
