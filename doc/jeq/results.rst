@@ -18,7 +18,7 @@ Running the measurements
      - about 1 minute
    * - ``make jeq-accuracy-long``
      - Four tracks of ten sectors of 40,960 bits (``[16, 32, 16]``, random offsets up to ±0.2%), the study's acquisition points, the joint-gain runs and the LMS runs
-     - about 17 minutes
+     - 10 to 17 minutes
 
 Every sector has the 256-bit preamble, a random initial phase and the channel's operating point (SNR 20 dB). The first sector of each track is written with the joint MMSE taps of its target (the reset taps for the joint-gain and LMS runs), and the later sectors start from the taps and frequency term that the block carries. ``JEQ_ACCURACY_ARGS`` passes options to the runner (``--seed``, ``--targets``, ``--sectors``, ``--bits``), and the results of each run are in ``build/jeq/accuracy/results.json`` (``accuracy-long`` for the long run), with one JSON file a track from ``measure.py``.
 
@@ -74,6 +74,11 @@ Seed 4100. The offsets drawn were +0.026% and -0.119% for ``[16, 32, 16]``, +0.1
      - 0.01 dB
      - 0.03 dB
      - 0.44 dB (0.00 dB without a slip)
+   * - False marks (data off the written bits without a slip)
+     - none
+     - 0
+     - 0
+     - 0
 
 With ``[16, 32, 16]`` the block finds every mark, tracks without a slip and loses at most 0.01 dB against the double-precision model. The tracking RMS timing error is 2.4% pooled. The acquisition target is missed at every point. The two asymmetric targets slip whole symbols in one track each, and the model slips in the same sectors.
 
@@ -109,6 +114,10 @@ Seed 4100. The acquisition points follow the loop study's (three targets, offset
      - within 0.5 dB
      - 0.29 dB (11.24 dB against 11.54 dB)
      - met
+   * - False marks, all 276 sectors of the run
+     - none
+     - 3, each also found by the double-precision model
+     - missed
 
 In the same 40 sectors the acquisition RMS is 14.6% pooled over the first sectors and 8.0% over the following ones, and the tracking RMS is 3.1% pooled. The four missed marks lie in sectors whose timing is within 8% of a symbol. The double-precision model misses the mark in three of them as well.
 
@@ -180,4 +189,4 @@ For the LMS, one track starts from the reset taps and adapts, and a second track
 Model used for the comparison
 -----------------------------
 
-The measurement's model follows the interface, with the zero-phase start from groups 4 to 7 and the jump before group 28, and carries the frequency term of the last placed group. The RTL's dumps (groups, data symbols, sync position and final frequency) are also compared with the fixed-point model on the same files. They are identical in 8 of 18 sectors of ``make jeq-accuracy`` and 176 of 276 of ``make jeq-accuracy-long``. In the first sectors that differ, the placements agree up to group 94 or later, after the first LMS updates have reached the FIR, and where both deliver data the output symbols part a few groups before the placements do. The differences have not been traced to the RTL or to the model. The double-precision figures above are not affected, because the loss is measured against the double-precision model.
+The measurement's model follows the interface, with the zero-phase start from groups 4 to 7 and the jump before group 28, and carries the frequency term of the last placed group. The RTL's dumps (groups, data symbols, sync position and final frequency) are also compared with the fixed-point model on the same files. They are identical in 8 of 18 sectors of ``make jeq-accuracy`` and 176 of 276 of ``make jeq-accuracy-long``. In the first sectors that differ, the placements agree up to group 94 or later, after the first LMS updates have reached the FIR, and where both deliver data the output symbols part a few groups before the placements do. In the one sector traced (``acc_16-14-5_plus``, sector 0) the FIR outputs agree up to group 91, and the first difference is in the Viterbi's decisions of groups 72 and 73. A Viterbi written directly from the interface's *Tentative Viterbi* section, run on the same y, gives the RTL's decisions and not the model's, so that difference lies in the model. The model's Viterbi chooses its survivors one symbol at a time, where the interface chooses them a group at a time, and the two can break a tie differently. The double-precision figures above are not affected, because the loss is measured against the double-precision model.
