@@ -100,7 +100,7 @@ def config_registers(loop, channel):
 
 
 def loop_config(registers):
-    """Model configuration from a sector's register values, with the zero-phase start of the interface."""
+    """Model configuration from a sector's register values."""
     pattern = format(registers["sync_pattern"], "032b")[-registers["sync_len"]:]
     return model.LoopConfig(target=(registers["g0"], registers["g1"], registers["g2"]),
                             period=1.0 + registers["ratio"] / model.FREQ_ONE, kp_acq=registers["kp_acq"],
@@ -109,7 +109,7 @@ def loop_config(registers):
                             r2_delay=registers["r2_delay"], r2_frac=registers["r2_frac"], mu=registers["mu"],
                             main_tap=registers["main"], freeze=bool(registers["freeze"]), sync=pattern,
                             sync_tolerance=registers["sync_tol"], sync_window=registers["sync_window"],
-                            data_len=registers["data_len"], **study.VARIANTS["late"])
+                            data_len=registers["data_len"])
 
 
 def write_sector(path, sector):
