@@ -20,14 +20,14 @@ Running the measurements
      - Four tracks of ten sectors of 40,960 bits (``[16, 32, 16]``, random offsets up to ±0.2%), the study's acquisition points, the joint-gain runs and the LMS runs
      - 10 to 17 minutes
 
-Every sector has the 256-bit preamble, a random initial phase and the channel's operating point (SNR 20 dB). The first sector of each track is written with the joint MMSE taps of its target (the reset taps for the joint-gain and LMS runs), and the later sectors start from the taps and frequency term that the block carries. ``JEQ_ACCURACY_ARGS`` passes options to the runner (``--seed``, ``--targets``, ``--sectors``, ``--bits``), and the results of each run are in ``build/jeq/accuracy/results.json`` (``accuracy-long`` for the long run), with one JSON file a track from ``measure.py``.
+Every sector has the 256-bit preamble, a random initial phase, the channel's operating point (SNR 20 dB) and the study's loop gains (``KP_ACQ`` 5, ``KI_ACQ`` 4, ``KP_TRK`` 5, ``KI_TRK`` 6). The first sector of each track is written with the joint MMSE taps of its target (the reset taps for the joint-gain and LMS runs), and the later sectors start from the taps and frequency term that the block carries. ``JEQ_ACCURACY_ARGS`` passes options to the runner (``--seed``, ``--targets``, ``--sectors``, ``--bits``), and the results of each run are in ``build/jeq/accuracy/results.json`` (``accuracy-long`` for the long run), with one JSON file a track from ``measure.py``.
 
 A run fails when the testbench does not build or does not print ``TEST PASSED``, when a dump is missing or cannot be read, and when the data of a sector lie off the written bits although no cycle slip moved them and the model, on the same samples, finds its mark elsewhere. Every other figure is reported as met or missed against its target and does not fail the run.
 
 Testbench
 ~~~~~~~~~
 
-The testbench reads ``sectors.txt`` in the folder that ``+SECTOR_DIR`` names, one sector file a line (a path relative to that folder), and writes each dump under ``+DUMP_DIR`` with the same relative name. Before a sector's first beat it writes the sector's registers over APB and, when the file has a ``taps`` line, the 20 ``TAP`` values. It writes ``RATIO`` only for such a first sector of a track, because a ``RATIO`` write cancels the frequency carry. After each sector's last output beat it polls ``LAST_TAG`` until the sector is reported and reads ``SYNC_POS``, ``SSE``, ``FINAL_FREQ`` and ``FINAL_PHASE``. Each group's instant x[0] is the timing unit's ``base_q`` plus the period of the group, read by hierarchical reference.
+The testbench reads ``sectors.txt`` in the folder that ``+SECTOR_DIR`` names, one sector file a line (a path relative to that folder), and writes each dump under ``+DUMP_DIR`` with the same relative name. Before a sector's first beat it writes the sector's registers over APB and, when the file has a ``taps`` line, the 20 ``TAP`` values. It writes ``RATIO`` only for such a first sector of a track or for a new ratio, because a ``RATIO`` write cancels the frequency carry. Consecutive sectors must have different tags, because the testbench tells the reports apart by ``LAST_TAG``, so the runner numbers the tags of all its sectors in order. After each sector's last output beat it polls ``LAST_TAG`` until the sector is reported and reads ``SYNC_POS``, ``SSE``, ``FINAL_FREQ`` and ``FINAL_PHASE``. Each group's instant x[0] is the timing unit's ``base_q`` plus the group's period, which the testbench takes from the unit's ``step_q`` in the placement cycle. Both are read by hierarchical reference.
 
 The testbench stops on a missing file or a line it cannot parse. It checks that ``s_axis_tready_o`` stays high outside reset, that the beats took exactly one cycle each, the output tags and flags, the symbol count against the data length, the group count of each end record, and ``SECTOR_COUNT``, ``LOST_COUNT`` and ``OVERFLOW_COUNT`` at the end.
 
@@ -48,39 +48,39 @@ Seed 4100. The offsets drawn were +0.026% and -0.119% for ``[16, 32, 16]``, +0.1
      - every sector
      - 2 of 2 / 4 of 4
      - 2 of 2 / 4 of 4
-     - 2 of 2 / 2 of 4
+     - 1 of 2 / 4 of 4
    * - Acquisition RMS, first sectors
      - below 4%
-     - 13.8%
-     - 31.8%
-     - 30.7%
+     - 14.9%
+     - 34.2%
+     - 28.4%
    * - Acquisition RMS, following sectors
      - below 4%
-     - 8.2%
-     - 15.3%
-     - 30.6%
+     - 9.1%
+     - 16.4%
+     - 30.5%
    * - Cycle slips
      - none
      - 0
      - 92 in 3 sectors
-     - 87 in 5 sectors
+     - 68 in 5 sectors
    * - Output SNR
      -
-     - 11.38 to 11.58 dB
-     - -2.73 to 9.24 dB
-     - -2.58 to 8.12 dB
+     - 11.38 to 11.57 dB
+     - -2.84 to 9.27 dB
+     - -2.54 to 8.11 dB
    * - Loss against the double-precision model, worst
      - within 0.3 dB
      - 0.01 dB
-     - 0.03 dB
-     - 0.44 dB (0.00 dB without a slip)
+     - 0.13 dB (0.05 dB without a slip)
+     - 4.66 dB (0.00 dB without a slip)
    * - False marks (data off the written bits without a slip)
      - none
      - 0
      - 0
      - 0
 
-With ``[16, 32, 16]`` the block finds every mark, tracks without a slip and loses at most 0.01 dB against the double-precision model. The tracking RMS timing error is 2.4% pooled. The acquisition target is missed at every point. The two asymmetric targets slip whole symbols in one track each, and the model slips in the same sectors.
+With ``[16, 32, 16]`` the block finds every mark, tracks without a slip and loses at most 0.01 dB against the double-precision model. The tracking RMS timing error is 2.6% pooled. The acquisition target is missed at every point. The two asymmetric targets slip whole symbols, ``[16, 19, 6]`` in one track and ``[16, 14, 5]`` in both, and the model slips in the same sectors. Where a sector slipped, the RTL and the model part after the slip, so the loss there says little about the arithmetic.
 
 Results of make jeq-accuracy-long
 ---------------------------------
@@ -189,4 +189,4 @@ For the LMS, one track starts from the reset taps and adapts, and a second track
 Model used for the comparison
 -----------------------------
 
-The measurement's model follows the interface, with the zero-phase start from groups 4 to 7 and the jump before group 28, and carries the frequency term of the last placed group. The RTL's dumps (groups, data symbols, sync position and final frequency) are also compared with the fixed-point model on the same files. They are identical in 8 of 18 sectors of ``make jeq-accuracy`` and 176 of 276 of ``make jeq-accuracy-long``. In the first sectors that differ, the placements agree up to group 94 or later, after the first LMS updates have reached the FIR, and where both deliver data the output symbols part a few groups before the placements do. In the one sector traced (``acc_16-14-5_plus``, sector 0) the FIR outputs agree up to group 91, and the first difference is in the Viterbi's decisions of groups 72 and 73. A Viterbi written directly from the interface's *Tentative Viterbi* section, run on the same y, gives the RTL's decisions and not the model's, so that difference lies in the model. The model's Viterbi chooses its survivors one symbol at a time, where the interface chooses them a group at a time, and the two can break a tie differently. The double-precision figures above are not affected, because the loss is measured against the double-precision model.
+The measurement's model follows the interface, with the zero-phase start from groups 4 to 7 and the jump before group 28, and carries the frequency term of the last placed group. The RTL's dumps (groups, data symbols, sync position and final frequency) are also compared with the fixed-point model on the same files. They are identical in 8 of 18 sectors of ``make jeq-accuracy`` and 176 of 276 of ``make jeq-accuracy-long``. In the first sectors that differ, the placements agree up to group 94 or later, after the first LMS updates have reached the FIR, and where both deliver data the output symbols part a few groups before the placements do. In one first sector that was traced (target ``[16, 14, 5]``, mark at 278), the FIR outputs agreed up to group 91, and the first difference was in the Viterbi's decisions of groups 72 and 73. A Viterbi written directly from the interface's *Tentative Viterbi* section, run on the same y, gives the RTL's decisions and not the model's, so that difference lies in the model. The model's Viterbi chooses its survivors one symbol at a time, where the interface chooses them a group at a time, and the two can break a tie differently. Ties are rare in double precision, so the loss figures above, which are measured against the double-precision model, are little affected.
