@@ -115,6 +115,8 @@ help:
 	@echo "  test        every test of dv/tests.mk, dv/unit.mk and dv/jeq/*.mk (SIM=$(SIM), JOBS=$(JOBS))"
 	@echo "  test-NAME   one test"
 	@echo "  regress     the all-features regression on SEEDS seeds from REGRESS_FIRST_SEED"
+	@echo "  jeq-regress the equalizer's JEQ_REGRESS_TESTS (random, or all) on SEEDS seeds from"
+	@echo "              JEQ_REGRESS_FIRST_SEED, running and frozen"
 	@echo "  coverage    the detector's tests under Verilator: lines, branches and cover points"
 	@echo "  formal      the proofs of formal/*.sby but those named *_full, then their harnesses"
 	@echo "  formal-full every proof of formal/*.sby, then the harnesses (not in CI)"
@@ -268,6 +270,42 @@ regress: $(RTL_LIST)
 	@$(MAKE) --no-print-directory -j$(JOBS) REGRESS_RUN=1 \
 	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(REGRESS_NAMES)))
 	@$(call summarize,$(REGRESS_NAMES))
+
+# Equalizer regression seeds outside CI
+# Every test of JEQ_REGRESS_TESTS (or all, the classes of dv/jeq/tests.mk) runs on each seed, once
+# with the LMS running and once frozen. The seed also sets the random start state of the design.
+JEQ_REGRESS_TESTS ?= random
+JEQ_REGRESS_FIRST_SEED ?= 2001
+JEQ_REGRESS_ARGS ?= +SECTORS=60
+jeq_test_classes = $(sort $(patsubst +TEST=%,%,$(filter +TEST=%,$(foreach \
+  test,$(JEQ_TESTS),$(call test_args,$(test))))))
+JEQ_REGRESS_CLASSES = $(if $(filter all,$(JEQ_REGRESS_TESTS)),$(jeq_test_classes),$(JEQ_REGRESS_TESTS))
+JEQ_REGRESS_SEED_LIST = $(shell seq $(JEQ_REGRESS_FIRST_SEED) \
+  $$(( $(JEQ_REGRESS_FIRST_SEED) + $(SEEDS) - 1 )))
+jeq_regress_name = jeq_regress_$(1)_$(2)$(if $(3),_frozen)
+JEQ_REGRESS_NAMES = $(foreach seed,$(JEQ_REGRESS_SEED_LIST),$(foreach \
+  class,$(JEQ_REGRESS_CLASSES),$(call jeq_regress_name,$(class),$(seed)) $(call \
+  jeq_regress_name,$(class),$(seed),frozen)))
+ifneq ($(filter jeq-regress,$(MAKECMDGOALS))$(JEQ_REGRESS_RUN),)
+ifneq ($(filter-out $(jeq_test_classes),$(JEQ_REGRESS_CLASSES)),)
+$(error JEQ_REGRESS_TESTS names no test class of dv/jeq/tests.mk: $(filter-out \
+  $(jeq_test_classes),$(JEQ_REGRESS_CLASSES)))
+endif
+$(foreach seed,$(JEQ_REGRESS_SEED_LIST),$(foreach class,$(JEQ_REGRESS_CLASSES),$(eval $(let \
+  SEED,$(seed),$(call test_rule,$(call jeq_regress_name,$(class),$(seed)),tb_jeq,+TEST=$(class) \
+  +SEED=$(seed) $(JEQ_REGRESS_ARGS)))) $(eval $(let SEED,$(seed),$(call test_rule,$(call \
+  jeq_regress_name,$(class),$(seed),frozen),tb_jeq,+TEST=$(class) +SEED=$(seed) \
+  $(JEQ_REGRESS_ARGS) +FREEZE)))))
+endif
+
+.PHONY: jeq-regress
+jeq-regress: $(RTL_LIST)
+	@echo "Running the equalizer regression: $(JEQ_REGRESS_CLASSES) on $(SEEDS) seeds from" \
+	  "$(JEQ_REGRESS_FIRST_SEED), running and frozen ($(SIM), $(JOBS) jobs)"
+	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(JEQ_REGRESS_NAMES)))
+	@$(MAKE) --no-print-directory -j$(JOBS) JEQ_REGRESS_RUN=1 \
+	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(JEQ_REGRESS_NAMES)))
+	@$(call summarize,$(JEQ_REGRESS_NAMES),$(KNOWN_ISSUE_TESTS))
 
 # Coverage
 # Every test of the detector runs, and the figures are written even when one fails, but the target
