@@ -2275,7 +2275,9 @@ package bhr_jeq_tb_pkg;
       for (int i = 0; i < 3; i++) begin
         jeq_plan p = env.plan();
         env.send_plan(p);
-        env.wait_cycles(env.prng.range(50, 400));
+
+        // Reset before the gate ends, so that a beat is held through it
+        env.wait_cycles(env.prng.range(50, p.full_beats() - 20));
         env.write(RegTap + 4 * env.prng.range(0, 19), 32'(env.prng.range(-5000, 5000)));
         @(negedge env.vif.clk_i);
         env.vif.rst_ni <= 0;
