@@ -38,3 +38,10 @@ JEQ_TESTS += \
   jeq_registers_frozen:tb_jeq:+TEST=registers,+SEED=715,+FREEZE \
   jeq_reset_mid_frozen:tb_jeq:+TEST=reset_mid,+SEED=716,+FREEZE \
   jeq_random_frozen:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60,+FREEZE
+
+# Seeds of the regression that fail on the design
+JEQ_TESTS += \
+  jeq_asym_targets_3002:tb_jeq:+TEST=asym_targets,+SEED=3002
+
+# Target [16, 14, 5] with the LMS running: neither sector finds its mark (the frozen run does)
+KNOWN_ISSUE_TESTS += jeq_asym_targets_3002
