@@ -47,6 +47,8 @@ Running the tests
 
 ``make test`` runs every test of ``dv/jeq/tests.mk`` with the others, and ``make test-jeq_smoke`` runs one. Each test runs twice: as listed, and with ``CTRL.FREEZE`` set (the ``_frozen`` entries), which checks every value but the LMS updates on the same stimulus. A test whose failure is still open is listed in ``KNOWN_ISSUE_TESTS`` in that file.
 
+``make jeq-regress SEEDS=N`` runs the random test on N seeds from ``JEQ_REGRESS_FIRST_SEED`` (2001), each both as listed and frozen, outside CI. The seed also sets the random start state of the design. ``JEQ_REGRESS_TESTS`` names other test classes, and ``all`` runs every class of ``dv/jeq/tests.mk``. A seed that fails on the design is added to that file as a test of its own.
+
 Tests
 -----
 
