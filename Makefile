@@ -274,6 +274,7 @@ regress: $(RTL_LIST)
 # Equalizer regression seeds outside CI
 # Every test of JEQ_REGRESS_TESTS (or all, the classes of dv/jeq/tests.mk) runs on each seed, once
 # with the LMS running and once frozen. The seed also sets the random start state of the design.
+# lms_steps checks the LMS updates alone, so it has no frozen run, as in the list.
 JEQ_REGRESS_TESTS ?= random
 JEQ_REGRESS_FIRST_SEED ?= 2001
 JEQ_REGRESS_ARGS ?= +SECTORS=60
@@ -283,9 +284,11 @@ JEQ_REGRESS_CLASSES = $(if $(filter all,$(JEQ_REGRESS_TESTS)),$(jeq_test_classes
 JEQ_REGRESS_SEED_LIST = $(shell seq $(JEQ_REGRESS_FIRST_SEED) \
   $$(( $(JEQ_REGRESS_FIRST_SEED) + $(SEEDS) - 1 )))
 jeq_regress_name = jeq_regress_$(1)_$(2)$(if $(3),_frozen)
+JEQ_REGRESS_UNFROZEN := lms_steps
+jeq_regress_frozen = $(filter-out $(JEQ_REGRESS_UNFROZEN),$(1))
 JEQ_REGRESS_NAMES = $(foreach seed,$(JEQ_REGRESS_SEED_LIST),$(foreach \
-  class,$(JEQ_REGRESS_CLASSES),$(call jeq_regress_name,$(class),$(seed)) $(call \
-  jeq_regress_name,$(class),$(seed),frozen)))
+  class,$(JEQ_REGRESS_CLASSES),$(call jeq_regress_name,$(class),$(seed)) $(if $(call \
+  jeq_regress_frozen,$(class)),$(call jeq_regress_name,$(class),$(seed),frozen))))
 ifneq ($(filter jeq-regress,$(MAKECMDGOALS))$(JEQ_REGRESS_RUN),)
 ifneq ($(filter-out $(jeq_test_classes),$(JEQ_REGRESS_CLASSES)),)
 $(error JEQ_REGRESS_TESTS names no test class of dv/jeq/tests.mk: $(filter-out \
@@ -293,9 +296,9 @@ $(error JEQ_REGRESS_TESTS names no test class of dv/jeq/tests.mk: $(filter-out \
 endif
 $(foreach seed,$(JEQ_REGRESS_SEED_LIST),$(foreach class,$(JEQ_REGRESS_CLASSES),$(eval $(let \
   SEED,$(seed),$(call test_rule,$(call jeq_regress_name,$(class),$(seed)),tb_jeq,+TEST=$(class) \
-  +SEED=$(seed) $(JEQ_REGRESS_ARGS)))) $(eval $(let SEED,$(seed),$(call test_rule,$(call \
-  jeq_regress_name,$(class),$(seed),frozen),tb_jeq,+TEST=$(class) +SEED=$(seed) \
-  $(JEQ_REGRESS_ARGS) +FREEZE)))))
+  +SEED=$(seed) $(JEQ_REGRESS_ARGS)))) $(if $(call jeq_regress_frozen,$(class)),$(eval $(let \
+  SEED,$(seed),$(call test_rule,$(call jeq_regress_name,$(class),$(seed),frozen),tb_jeq,+TEST=$(class) \
+  +SEED=$(seed) $(JEQ_REGRESS_ARGS) +FREEZE))))))
 endif
 
 .PHONY: jeq-regress
