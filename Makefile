@@ -286,9 +286,11 @@ COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' --exclud
 # the time of make coverage.
 COVERAGE_CONFIG_tb_top := dv/coverage_bmu_off.vlt
 COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
-# Design files that carry no points: the packages, the top level, which only connects its units,
-# and the RAM wrapper, whose every instance is a macro model
-COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/bhr_ddnp.sv rtl/lib/bhr_ram_1r1w.sv
+# Design files that carry no points: the packages, the RAM wrapper, whose every instance is a
+# macro model, and the tops of the design, the ingress and the lane, which only connect their units
+# beside checkers that are excluded
+COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/lib/bhr_ram_1r1w.sv rtl/bhr_ddnp.sv \
+  rtl/bhr_ingress.sv rtl/bhr_lane.sv
 
 .PHONY: coverage-tests
 coverage-tests:
