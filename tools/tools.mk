@@ -55,9 +55,11 @@ VERILATOR_COVERAGE_FLAGS = --coverage-line --coverage-user --output-groups \
 # Compile the generated C++ at -O1, not the default -Os. The top-level testbench's model is about
 # 170 MB of C++ with coverage, which takes over 20 CPU minutes at -Os.
 VERILATOR_CXX_OPT ?= -O1
+# A coverage build takes the level of COVERAGE_CXX_OPT_<testbench> where the Makefile sets one
+verilator_cxx_opt = $(or $(if $(COVERAGE),$(COVERAGE_CXX_OPT_$(1))),$(VERILATOR_CXX_OPT))
 sim_build_verilator = $(VERILATOR) --binary --timing --assert --x-initial unique \
   --x-assign unique -Wno-fatal -Wno-lint -Wno-style --build-jobs $(VERILATOR_BUILD_JOBS) \
-  -MAKEFLAGS 'OPT_FAST=$(VERILATOR_CXX_OPT)' \
+  -MAKEFLAGS 'OPT_FAST=$(call verilator_cxx_opt,$(1))' \
   $(if $(COVERAGE),$(VERILATOR_COVERAGE_FLAGS) $(COVERAGE_CONFIG_$(1))) --Mdir $(2) -o simv \
   --top-module $(1) $(call bench_sources,$(1)) -f $(3)
 sim_run_verilator = $(2)/simv +verilator+rand+reset+2 +verilator+seed+$(SEED) \
