@@ -286,6 +286,11 @@ COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' --exclud
 # the time of make coverage.
 COVERAGE_CONFIG_tb_top := dv/coverage_bmu_off.vlt
 COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
+# The coverage builds of the RLS and register block testbenches compile at -O0. Their tests run
+# for under half a minute in all, while their builds at -O1 took two to four minutes each.
+COVERAGE_CXX_OPT_tb_csr := -O0
+COVERAGE_CXX_OPT_tb_rls := -O0
+COVERAGE_CXX_OPT_tb_rls_math := -O0
 # Design files that carry no points: the packages, the RAM wrapper, whose every instance is a
 # macro model, and the tops of the design, the ingress and the lane, which only connect their units
 # beside checkers that are excluded
