@@ -339,26 +339,32 @@ The unit notes describe what each property shows. A point is counted over every 
 Coverage
 --------
 
-``make coverage`` runs every test of ``dv/tests.mk`` and ``dv/unit.mk`` under Verilator with ``--coverage-line`` and ``--coverage-user``, merges the data of all runs and writes ``build/coverage/summary.txt``, with annotated sources in ``build/coverage/annotated``. The summary gives the lines and branches of every design file, every cover property of the RTL and every covergroup bin of the testbenches, all read from the merged data. The target fails when:
+``make coverage`` runs every test of the detector (``dv/tests.mk`` and ``dv/unit.mk``) under Verilator with ``--coverage-line`` and ``--coverage-user``, merges the data of all runs and writes ``build/coverage/summary.txt``, with annotated sources in ``build/coverage/annotated``. The summary gives the lines and branches of every design file as lcov counts them, every cover property of the RTL and every covergroup bin of the testbenches. The equalizer's tests do not run in this target. The target fails when:
 
 * an exclusion no longer starts, or ends, on the line that its fragment names (checked before any test runs),
 * a test fails, or no coverage data was written,
-* a design file with coverage points is below 90% of its lines or of its branches (``COVERAGE_LIMIT``),
+* lcov fails, or a design file is missing from its list (the packages, ``bhr_ddnp`` and ``bhr_ram_1r1w`` may have no points),
+* a design file is below 90% of its lines or of its branches (``COVERAGE_LIMIT``),
 * a cover property or a covergroup bin was never hit and is not listed in ``dv/coverage_unhit.txt``,
 * a listed point is not in the data (a listed point that was hit is only reported, so that the list can be trimmed),
-* a cover property of the RTL, or a covergroup, coverpoint, cross or named bin of a testbench, has no point in the data,
-* a line of the exclusion file or of the data cannot be read.
+* a cover property of the RTL or a covergroup of a testbench has no point in the data,
+* a line of the exclusion file, of lcov's list or of the data cannot be read.
 
 Lines and branches
 ~~~~~~~~~~~~~~~~~~
 
-Verilator puts a counter on every statement block and on every arm of a decision. It types some arms as branch points (a plain ``if``/``else``, ``?:``) and others as line points (``case`` items, the arms of an ``if``/``else if`` chain). verilator_coverage prints one figure over all files and point types, and its info file turns every point of a line with several points into a branch, blocks included. The summary is therefore counted from the merged data:
+Verilator puts a counter on every statement block and on every arm of a decision, and keeps one for every instance. verilator_coverage writes the info file for lcov from a copy of the merged data that holds the line and branch points only, with the instance and the parameter set taken out of each point's name. Every point of a module is then counted once, over all its instances and every testbench that builds it. lcov gives the figures of each design file (``lcov --list``) and of the whole design (``lcov --summary``) from that file:
 
-* A branch is one arm of an ``if``, ``else if``, ``else``, ``case`` or ``?:``, whatever type Verilator gives it. The implicit ``else`` of an ``if`` without one is a branch.
-* A line is a source line inside a block or an arm, and it is covered when a point that holds it was hit.
-* The points of a module are merged over its instances and parameter sets, and the unit testbenches add to the same points.
+* A line is every source line that a point holds, and it is hit when one of its points was hit.
+* Every point on a line that holds more than one point is a branch, and the blocks count as well. A point alone on its line is no branch, so a ``case`` item on a line of its own is counted as a line only.
+
+``lcov --list`` prints each rate to 0.1%. The summary takes the hit count back from the rate and the number of lines or branches, which is exact below 1,000, and fails on a larger file.
+
+On the data of this release the lines are the same as in the count of the earlier releases (2,128 of 2,134), which took every source line inside a block or an arm. The branches are not. That count took every arm of an ``if``, ``else if``, ``else``, ``case`` or ``?:`` once, 649 in all. lcov counts 778, because a block that shares its line with an arm is a branch too, a point that spans several lines is a branch on each of them where another point sits, and an arm alone on its line is none. Every branch of both counts was hit. Without the instance names taken out, an arm that some instances never take is a missed branch. ``bhr_rls_pp`` then stood at 75.9% of its branches, because the top carries of its partial products are reached by some of its instances only, and ``bhr_rls_add``, ``bhr_csr_adder`` and ``bhr_ingress_stream`` were also below 90%.
 
 Continuous assignments carry points only for ``?:``, functions in packages (``csr_decode`` and ``reg_access`` of ``bhr_csr_pkg``) carry none, and a generate branch that is not built carries none. ``bhr_ddnp``, ``bhr_ram_1r1w`` (whose every instance is a macro) and the packages therefore have no figures. Concurrent assertions carry no points. The cover properties of the RTL are counted apart from the lines and branches.
+
+The BMU is measured in ``tb_bmu`` alone. Its eight instances in ``tb_top`` and four in ``tb_lane`` are built without points (``dv/coverage_bmu_off.vlt``), because their counters made these two builds take most of the time of ``make coverage``. ``tb_bmu`` builds a full BMU and one of 16 pattern units on the same inputs, and checks both against the model. The BMU declares no cover property.
 
 Verilator 5.052 places the counter of a block after its last statement, so an arm that ends in ``return`` reads 0 however often it runs. A two-function test module shows it: an ``if`` arm that returns reads 0 after six passes, while the same arm written with a result variable reads 6. These arms are excluded, and the exclusion file names a test that fails when each of them returns another value.
 
@@ -367,7 +373,7 @@ Cover points in the data
 
 With ``--coverage-user`` Verilator writes a counter for every cover property and every covergroup bin into the same data as the lines and branches. A cover property is a point of type ``user`` with its label, its file and its line. Its count is the number of cycles in which the property matched, summed over the instances of the module. A covergroup bin is a point of type ``covergroup`` named by its group, its coverpoint or cross and its bin. Ignore and illegal bins are points too, marked with their bin type, and the summary leaves them out of the figures. A class covergroup carries no class name in the data, so the covergroup names of all testbenches must differ. Note that ``get_coverage()`` of Verilator 5.052 returns 0, so a testbench cannot report its own coverage. The summary reads the data instead.
 
-The summary also reads the sources. Every ``BHR_COVER`` and ``cover property`` of the design files and every covergroup, labelled coverpoint and cross, and named bin of the testbenches must have at least one point in the data, so that a point which Verilator drops or a testbench that is not built shows as a failure and not as a point that was never hit. An unlabelled coverpoint fails the check.
+The summary also reads the sources. Every ``BHR_COVER`` and ``cover property`` of the design files and every covergroup of the detector's testbenches must have at least one point in the data, so that a point which Verilator drops or a testbench that is not built shows as a failure and not as a point that was never hit.
 
 Points left unhit
 ~~~~~~~~~~~~~~~~~
@@ -377,11 +383,11 @@ Points left unhit
 Exclusions
 ~~~~~~~~~~
 
-Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reason written above it. Its comment gives the number and a fragment of the first line of the range, and of the last line when the range has more than one, in the form ``// 150 "`ifndef SYNTHESIS" 173 "`endif"``. A fragment is any part of its line without a double quote. ``make coverage`` checks every fragment against its line before it runs the tests, and names each stale exclusion with the text now on the line and the lines that hold the fragment, for example::
+Every exclusion is a line range in ``dv/coverage_exclusions.vlt`` with its reason written above it. Its comment gives the number and a fragment of the first line of the range, and of the last line when the range has more than one, in the form ``// 150 "`ifndef SYNTHESIS" 173 "`endif"``. A fragment is any part of its line without a double quote. ``make coverage`` checks every fragment against its line before it runs the tests, and names each stale exclusion with the text now on its line, for example::
 
-   stale exclusion dv/coverage_exclusions.vlt:15: rtl/bhr_bmu.sv line 115 should hold "`ifndef SYNTHESIS" but reads "prior_positive_d = (prior_llr > 0);" (the fragment is on line 150)
+   stale exclusion dv/coverage_exclusions.vlt:15: rtl/bhr_bmu.sv line 115 should hold "`ifndef SYNTHESIS" but reads "prior_positive_d = (prior_llr > 0);"
 
-After an RTL edit you move the range to the lines that the fragment now names, and keep the fragment. Excluding a line takes out every point on it, so a few covered arms leave the figures with the missed arm beside them.
+After an RTL edit you move the range to the lines that now hold the fragment, and keep the fragment. Excluding a line takes out every point on it, so a few covered arms leave the figures with the missed arm beside them.
 
 .. list-table:: Exclusions
    :header-rows: 1
@@ -418,7 +424,7 @@ After an RTL edit you move the range to the lines that the fragment now names, a
 Figures
 ~~~~~~~
 
-``make coverage`` on this release ran the 68 tests under Verilator and passed every check. It took 39 minutes with three jobs on six cores of a shared machine, and 68 minutes on two cores inside ``.ci/run``.
+``make coverage`` on this release ran the 69 tests of the detector under Verilator. Inside ``.ci/run`` on two cores of a loaded machine it took 33 minutes, 11 of them in the six testbench builds. Its first run failed only on ``bhr_ingress`` and ``bhr_lane``, which now only connect their units and have no points, and the summary passed on the same data once they were listed as files without points. The figures are lcov's.
 
 .. list-table::
    :header-rows: 1
@@ -426,15 +432,15 @@ Figures
    * - Figure
      - Result
    * - Lines of the design files
-     - 2,128 of 2,134 (99.7%), every file at least 95.1% (``bhr_bmu_pattern``, 116 of 122)
+     - 2,153 of 2,159 (99.7%), every file at least 95.1% (``bhr_bmu_pattern``, 116 of 122, measured in ``tb_bmu``)
    * - Branches of the design files
-     - 649 of 649
+     - 789 of 790 (99.9%), every file at least 96.6% (``bhr_lane_llr``, 28 of 29, whose magnitude clamp ``mag_full > MagMax`` was never taken)
    * - Exclusions
-     - 50 line ranges, every fragment on its line
+     - 51 line ranges, every fragment on its line
    * - Cover properties of the design
      - 49 of 49 hit
    * - Covergroup bins of the testbenches
-     - 327 of 327 hit, and the ignore bin of ``slot_cg.jobs_cp`` never hit
+     - 327 of 327 hit
    * - Points listed as never hit
      - none
 

@@ -57,7 +57,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make test` | Every test of `dv/tests.mk` and `dv/unit.mk`, the three seeds of the all-features regression included | yes |
 | `make accuracy` | Ten 40,960-bit channel sectors and erasure bursts through the RTL, checked against the double-precision detector | yes |
 | `make adaptation` | Four training sectors from a pattern-independent bank, the learned bank against one shared predictor set and against a double-precision RLS fed the same updates | yes |
-| `make coverage` | The tests under Verilator: lines and branches of every design file, every cover property and covergroup bin, and the exclusions checked against their lines | yes |
+| `make coverage` | The detector's tests under Verilator: lines and branches of every design file as lcov counts them, every cover property and covergroup bin, and the exclusions checked against their lines | yes |
 | `make formal` | The proof tasks of `formal/*.sby` except those named `*_full`, then their harnesses in the simulator | yes |
 | `make mutants` | Every row of the mutant table `dv/mutants/table.tsv` against its test | yes |
 | `make regress SEEDS=N` | The all-features regression on N more seeds | no |
@@ -72,7 +72,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 
 ### Continuous integration
 
-`.ci/run` installs the Debian packages that the checks use and runs `make versions`, `make elab`, `make lint` (in the background beside `make accuracy` and `make adaptation`), `make test`, `make coverage`, `make formal` and `make mutants`, each also after a failure. The steps take their job counts from the number of cores, except that `make coverage` runs at most three jobs, because six of its testbench builds at once ran out of the machine's 23 GB of memory. Each step prints its wall time, and the run closes with a table of the times and the test count.
+`.ci/run` installs the Debian packages that the checks use and runs the detector's steps: `make versions`, `make elab`, `make lint` (in the background beside `make accuracy` and `make adaptation`), `make test`, `make coverage`, `make formal` and `make mutants`, each also after a failure. `make elab`, `make lint`, `make test` and `make formal` also take in the equalizer, so its checks count in these times. The steps take their job counts from the number of cores, except that `make coverage` runs at most three jobs, because six of its testbench builds at once ran out of the machine's 23 GB of memory. Each step prints its wall time, and the run closes with a table of the time of every step and of the detector's steps together, and with the test count. Another block's steps go in a function of their own beside `detector_steps` in `.ci/run`, so that they are timed apart.
 
 CI runs every test at the length listed in `dv/tests.mk`, every mutant row, and every proof task but thirteen. The twelve span-3 and span-4 slices of the recursion engine proofs and the 68-cycle bound of the merge at full size are left to `make formal-full`, because on two cores they alone took longer than the formal step can have (see *Formal proofs*). Accuracy is measured on ten sectors in CI and on forty by `make accuracy-long`, and the regression runs three seeds in CI and any number with `make regress`.
 
@@ -82,19 +82,19 @@ To measure CI on two cores, start it in a fresh clone with an empty home folder:
 env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
 ```
 
-The stage times below were measured by that command on this release, on two cores of the eight-core machine, while the other six cores ran layouts, proofs and coverage runs. The tree was that of this release less its last commits, which added two cover point tests (`quality_writes`, `clear_meeting_sides`, a few seconds each), built the gate-level testbench from `tb_top` and changed documents. Its coverage step failed on one bin that `quality_writes` now reaches, and passed every other check.
+The stage times below were measured by that command in a fresh clone of this release, on two cores of the eight-core machine, while other runs kept its load average between 17 and 42. The run was not repeated on all eight cores, because the machine was shared. The last column gives the times of release 1.0, also measured on two cores of a loaded machine.
 
-| Step | Wall time on two cores (s) |
-| --- | --- |
-| `make versions`, `make elab` | 5 |
-| `make accuracy`, `make adaptation` (with `make lint` beside them, 107 s) | 107 |
-| `make test` (66 tests) | 488 |
-| `make coverage` (6 testbench builds, then 66 tests under Verilator) | 4,088 |
-| `make formal` | 637 |
-| `make mutants` | 345 |
-| Whole run | 5,670 (95 minutes) |
+| Step | Wall time on two cores (s) | Release 1.0 (s) |
+| --- | --- | --- |
+| `make versions`, `make elab` | 7 | 5 |
+| `make accuracy`, `make adaptation` (82 and 42 s, with `make lint` beside them) | 143 | 107 |
+| `make test` (69 tests of the detector, 57 of the equalizer) | 484 | 488 |
+| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 1,978 | 4,088 |
+| `make formal` (with the equalizer's Viterbi proof) | 880 | 637 |
+| `make mutants` | 487 | 345 |
+| Detector steps, the whole run | 3,979 (66 minutes) | 5,670 (95 minutes) |
 
-The run takes longer than an hour on two cores (see *Known issues*). The coverage step is most of it: the builds of `tb_top` and `tb_lane`, each of which compiles eight or four full branch metric units with their coverage points, took 40 and 25 minutes, because the simulator hands the compiler its generated C++ in as many pieces as it has build jobs, two here.
+The detector's steps do not fit in 45 minutes on two cores (see *Known issues*). The six coverage builds took 11 minutes instead of 42, because the BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, and because every coverage build hands the compiler four pieces of C++ for each build job. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes instead of 40. Most of the coverage step is now the 51 top-level tests under Verilator, which took 2,274 s of test time on two jobs. In this run `make test` failed on 14 of the equalizer's tests, `make coverage` failed on `bhr_ingress` and `bhr_lane`, which now only connect their units and have no points, and passed on the same data once they were listed as such, and `make mutants` stopped on m040, whose line of `bhr_rls_gain` has moved.
 
 ## Measured results
 
@@ -114,7 +114,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Bit errors of the learned bank against one shared predictor set, four training sectors, ten test sectors | at least 25% fewer | 40.3% fewer (5,382 against 9,008 of 409,600) | `make adaptation` |
 | Learned taps against a double-precision RLS fed the same updates | within 0.05 | within 0.00087 | `make adaptation` |
 | All-features regression, at least 100 sectors a seed | every check passes | 3 seeds in CI and 24 more (1001 to 1024) passed, three of them on a second run (two time-outs under memory pressure, one corner check of the test corrected) | `make test` (`regress_a` to `regress_c`), `make regress SEEDS=24` |
-| Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 100% of its branches (2,128 of 2,134 lines, 649 of 649 branches, 50 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
+| Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 96.6% of its branches as lcov counts them (2,153 of 2,159 lines, 789 of 790 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
 | Mutation probe of the control logic (outside the table) | | 590 mutants of six units: 481 killed (4 of them by tests added for the probe), 33 did not build, 13 equivalent (2 proved), 63 alive or not run (see known issues) | `make probe` |
 | Setup slack at 600 MHz, ASAP7 slow corner, whole design | at least 0 | +11.2 ps in the timing report, total negative slack 0, synthesizer's layout estimate +78 ps | `make synth` |
@@ -168,8 +168,8 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - CI leaves the span-3 and span-4 slices of the recursion engine proofs to `make formal-full`, so in CI the relative-metric proof rests on pairs that only the full run proves.
 - The candidate proof takes the gap to the next erasure from its contract, and the bank proof assumes the contract of its neighbours (for example that the in-flight signal covers every write-back).
 - The merge's descriptor FIFO would overflow if one lane handed empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, and an assertion (`DescSpacing_A`) checks it, but the merge does not guard against it in logic.
-- Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed.
+- Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed. lcov counts every point on a line that holds more than one as a branch, and none alone on its line, so a `case` item on a line of its own is counted as a line only (*Verification*, section *Coverage*). The BMU's lines and branches come from its unit testbench alone.
 - Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
 - The mutation probe did not run `bhr_csr_stats` (30 lines) or 9 lines of `bhr_ingress_sched`. 23 mutants of `bhr_ingress_sched` survived the three top-level tests they ran against and were not run against the rest of the suite, one mutant of `bhr_coef_access` is undecided after a simulator fault, and 11 mutants are judged equivalent by reasoning only. 33 lines could not be mutated, because the draw's operators do not fit an enum or an unpacked array. The earlier probe of the BMU and lane was not repeated on their present RTL.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
-- `.ci/run` takes 95 minutes on two cores, against the hour it must fit, after two rounds of cuts (a faster compile of the coverage build, lint beside the accuracy runs, parallel mutant baselines, and the thirteen longest proof tasks moved to `make formal-full`). The coverage step alone took 68 minutes, 42 of them in the six testbench builds. Splitting the simulator's C++ into more pieces than build jobs, or building the unit testbenches with fewer pattern units, are the next steps. It was not timed on eight cores in this release.
+- The detector's steps of `.ci/run` took 66 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces and the small unit testbenches at `-O0`). The coverage step alone took 33 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` now also run the equalizer's tests and proof. It was not timed on eight cores.
