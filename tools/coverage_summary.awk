@@ -1,8 +1,4 @@
 # Coverage summary of the design
-#
-# Variables: limit (lowest percentage per file), sources (design files), pointless (design files
-# that may have no points), exclusion_file, unhit_file, list_file and total_file (lcov --list and --summary), benches
-# (testbench files that declare covergroups). With mode=exclusions only the exclusion file is read.
 
 function problem(text) {
   problems[++problem_count] = text
@@ -131,6 +127,8 @@ FILENAME == unhit_file {
   if (NF < 2) problem(FILENAME ":" FNR ": " $1 " has no reason")
   if ($1 in listed) problem(FILENAME ":" FNR ": " $1 " is listed twice")
   listed[$1] = FILENAME ":" FNR
+  reason[$1] = $0
+  sub(/^[ \t]*[^ \t]+[ \t]+/, "", reason[$1])
   next
 }
 
@@ -198,7 +196,7 @@ function judge(kind, name, count) {
     return 1
   }
   if (!(name in listed)) problem(kind " " name " was never hit")
-  else listed_misses++
+  else unhit[++listed_misses] = "  " name ": " reason[name]
   return 0
 }
 
@@ -232,7 +230,9 @@ END {
       branches_total[file]) : "-", low
   }
   for (file in lines_total) {
-    if (index(" " sources " ", " " file " ") == 0) problem(file " has figures but is no design file")
+    if (index(" " sources " ", " " file " ") == 0) {
+      problem(file " has figures but is not a design file")
+    }
   }
   if (total_lines == "" || total_branches == "") problem("no totals in " total_file)
   print ""
@@ -244,7 +244,9 @@ END {
   # Cover properties
   declared()
   for (name in declared_cover) {
-    if (!(name in covers)) problem("cover property " name " (" declared_cover[name] ") is not in the data")
+    if (!(name in covers)) {
+      problem("cover property " name " (" declared_cover[name] ") is not in the data")
+    }
   }
   for (name in declared_group) {
     found = 0
@@ -260,12 +262,15 @@ END {
     bins_hit += judge("covergroup bin", name, bins[name])
   }
   for (name in listed) {
-    if (!(name in covers) && !(name in bins)) problem(name " is listed (" listed[name] ") but not in the data")
+    if (!(name in covers) && !(name in bins)) {
+      problem(name " is listed (" listed[name] ") but not in the data")
+    }
   }
   print ""
   printf "Cover properties of the design: %d of %d hit\n", covers_hit, covers_total
   printf "Covergroup bins of the testbenches: %d of %d hit\n", bins_hit, bins_total
   printf "Points never hit and listed with a reason: %d\n", listed_misses
+  for (u = 1; u <= listed_misses; u++) print unhit[u]
   for (name in notes) print "note: " notes[name] | "sort"
   close("sort")
 
