@@ -299,7 +299,8 @@ COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/lib/bhr_ram_1r1w.sv r
 
 .PHONY: coverage-tests
 coverage-tests:
-	@echo "Running $(words $(COVERAGE_TESTS)) tests of the detector ($(SIM), $(JOBS) jobs, seed $(SEED))"
+	@echo "Running $(words $(COVERAGE_TESTS)) tests of the detector" \
+	  "($(SIM), $(JOBS) jobs, seed $(SEED))"
 	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
 	@$(MAKE) --no-print-directory -j$(JOBS) \
 	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
