@@ -330,13 +330,21 @@ COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' --exclud
 # the time of make coverage.
 COVERAGE_CONFIG_tb_top := dv/coverage_bmu_off.vlt
 COVERAGE_CONFIG_tb_lane := dv/coverage_bmu_off.vlt
-# Design files that carry no points: the packages, the top level, which only connects its units,
-# and the RAM wrapper, whose every instance is a macro model
-COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/bhr_ddnp.sv rtl/lib/bhr_ram_1r1w.sv
+# The coverage builds of the RLS and register block testbenches compile at -O0. Their tests run
+# for under half a minute in all, while their builds at -O1 took two to four minutes each.
+COVERAGE_CXX_OPT_tb_csr := -O0
+COVERAGE_CXX_OPT_tb_rls := -O0
+COVERAGE_CXX_OPT_tb_rls_math := -O0
+# Design files that carry no points: the packages, the RAM wrapper, whose every instance is a
+# macro model, and the tops of the design, the ingress and the lane, which only connect their units
+# beside checkers that are excluded
+COVERAGE_NO_POINTS = $(filter %_pkg.sv,$(RTL_SOURCES)) rtl/lib/bhr_ram_1r1w.sv rtl/bhr_ddnp.sv \
+  rtl/bhr_ingress.sv rtl/bhr_lane.sv
 
 .PHONY: coverage-tests
 coverage-tests:
-	@echo "Running $(words $(COVERAGE_TESTS)) tests of the detector ($(SIM), $(JOBS) jobs, seed $(SEED))"
+	@echo "Running $(words $(COVERAGE_TESTS)) tests of the detector" \
+	  "($(SIM), $(JOBS) jobs, seed $(SEED))"
 	@rm -f $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
 	@$(MAKE) --no-print-directory -j$(JOBS) \
 	  $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(COVERAGE_TESTS)))
