@@ -53,7 +53,7 @@ FIRST = {
                           "snapshot_reuse"],
     "bhr_csr_stats": ["stats_random", "hazard_single_pattern", "error_clear_meeting"],
     "bhr_bmu": ["smoke", "apriori_extremes", "erasure_bursts"],
-    "bhr_lane": ["smoke", "sector_lengths", "stall_out_of_order"],
+    "bhr_lane": ["first_after_reset", "reset_mid_traffic", "smoke"],
 }
 
 # Lines that only carry payload (samples, bank values, LLRs) are left to the datapath mutants
