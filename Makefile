@@ -373,7 +373,9 @@ FORMAL_TESTS := formal_lane_acs:tb_lane_acs_check:+cycles=200000 \
   formal_merge:tb_merge_check:+cycles=200000 \
   formal_rls_issue:tb_rls_issue_check:+cycles=200000 \
   formal_coef:tb_coef_check:+cycles=200000 \
-  formal_rls_cand:tb_rls_cand_check:+cycles=200000
+  formal_rls_cand:tb_rls_cand_check:+cycles=200000 \
+  formal_jeq_window:tb_jeq_window_check:+cycles=200000 \
+  formal_jeq_frame:tb_jeq_frame_check:+cycles=200000
 FORMAL_TEST_NAMES := $(foreach test,$(FORMAL_TESTS),$(call test_name,$(test)))
 
 formal: formal-proofs formal-sim
