@@ -16,7 +16,7 @@ The equalizer's plan was reviewed before its RTL was written, by a reviewer who 
      - With the ratio programmed at 1.0 and the gate read 0.2% fast, a beat holds more than four symbol instants, and a negative proportional step alone places five in one beat. The raw windows overrun after about 2,000 groups. A sector that ends at the clamp also hands a frequency error of about 17% to the next sector.
      - high
      - The NCO clamps each group's whole advance to 4 to 5 samples and places at most one group per cycle. The supported ratio is 1.005 to 1.24375, inside the clamp. The frequency carries to the next sector only from a sector that found its mark with a tracking error applied and never reached the clamp.
-     - ``jeq_ratio_ends`` (both ends with 0.2% offsets, and a sector at each clamp), ``jeq_freq_carry`` (a sector at the clamp followed by sectors that must find their mark), ``jeq_full_length``. A formal proof of the clamp is not done.
+     - ``jeq_ratio_ends`` (both ends with 0.2% offsets, and a sector at each clamp), ``jeq_freq_carry`` (a sector at the clamp followed by sectors that must find their mark), ``jeq_full_length``, and ``jeq_timing_prove``, an inductive proof of both clamps with free errors and settings (see *Equalizer formal proofs*)
    * - E2
      - With an asymmetric target such as [1, 1.2, 0.4], a phase detector that takes sign(y) times one level as its decision settles 0.30 T away from the target's phase (0.42 T for [1, 0.9, 0.3]).
      - high
@@ -36,4 +36,4 @@ The equalizer's plan was reviewed before its RTL was written, by a reviewer who 
      - An output stall of 65 beats drops the rest of a sector, which then leaves short. With the stall continuing and the input unstoppable, one-beat gates each owe a closing beat while the FIFO is full, without bound.
      - high
      - Closing records have their own queue of 16 slots, one taken at each first beat. A sector that starts while all are held is lost whole, with a sticky flag and a counter, and the specification gives the stall length from which this can happen.
-     - ``jeq_stall_lost`` (stalls of 63 to 66 and 3,000 cycles during the data with one-beat gates arriving), ``jeq_random``
+     - ``jeq_stall_lost`` (stalls of 63 to 66 and 3,000 cycles during the data with one-beat gates arriving), ``jeq_random``, and ``jeq_frame_stall_bmc`` and ``jeq_frame_ready_bmc``, bounded proofs at reduced sizes that every sector leaves once and in order with its programmed symbol count unless flagged (see *Equalizer formal proofs*)
