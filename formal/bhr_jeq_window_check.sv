@@ -146,7 +146,7 @@ module bhr_jeq_window_check
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{s_ready, take_slot, take_tag, lost, cfg_slot, place_end};
+  assign unused_outputs = ^{s_ready, take, take_slot, take_tag, lost, cfg_slot, place_end};
 
   // Queue the number of each sector's first sample, oldest first
   logic [StampWidth-1:0] starts_q[Depth];
@@ -173,9 +173,7 @@ module bhr_jeq_window_check
 
   // Keep the raw sample each placed instant means to read
   logic placed_q;
-  logic [StampWidth-1:0] head_start_q;
   logic [READERS-1:0][LANES-1:0][StampWidth-1:0] wanted_q;
-  logic [READERS-1:0][LANES-1:0] before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,21 +202,19 @@ module bhr_jeq_window_check
     placed_in_window = 1'b1;
     read_oldest_o = 1'b0;
     read_newest_o = 1'b0;
-    if (placed_q) begin
-      for (int reader = 0; reader < READERS; reader++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          for (int tap = 0; tap < INTERP_TAPS; tap++) begin
-            logic [WINDOW_ADDR_W-1:0] address;
-            logic [StampWidth-1:0] stamp;
-            logic [StampWidth-1:0] age;
-            address = instants[reader][lane].addr + WINDOW_ADDR_W'(tap);
-            stamp = {window[1][address], window[0][address]};
-            age = written_q - stamp;
-            if (tap >= int'(instants[reader][lane].zeros)) begin
-              placed_in_window &= stamp == wanted_q[reader][lane] + StampWidth'(tap);
-              read_oldest_o |= age >= StampWidth'(WINDOW_DEPTH / 2);
-              read_newest_o |= age == StampWidth'(1);
-            end
+    for (int reader = 0; reader < READERS; reader++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int tap = 0; tap < INTERP_TAPS; tap++) begin
+          logic [WINDOW_ADDR_W-1:0] address;
+          logic [StampWidth-1:0] stamp;
+          logic [StampWidth-1:0] age;
+          address = instants[reader][lane].addr + WINDOW_ADDR_W'(tap);
+          stamp = {window[1][address], window[0][address]};
+          age = written_q - stamp;
+          if (placed_q && tap >= int'(instants[reader][lane].zeros)) begin
+            placed_in_window &= stamp == wanted_q[reader][lane] + StampWidth'(tap);
+            read_oldest_o |= age >= StampWidth'(WINDOW_DEPTH / 2);
+            read_newest_o |= age == StampWidth'(1);
           end
         end
       end
