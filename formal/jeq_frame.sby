@@ -5,8 +5,8 @@ stall_cover stall cover
 
 [options]
 bmc: mode bmc
-stall_bmc: depth 14
-ready_bmc: depth 14
+stall_bmc: depth 17
+ready_bmc: depth 17
 cover: mode cover
 cover: depth 16
 timeout 290

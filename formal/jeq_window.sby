@@ -3,7 +3,7 @@ window32_bmc window32 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 9
+bmc: depth 10
 timeout 290
 
 [engines]
