@@ -21,15 +21,15 @@ What is proved
    * - ``jeq_window_window32_bmc``
      - Every tap that a placement record addresses at or after its sector's start holds the raw sample the timing unit means, so it was written and not overwritten
      - window of 32 samples, reader delays up to 3
-     - bounded, depth 9
+     - bounded, depth 10
    * - ``jeq_frame_stall_bmc``
      - Every output beat belongs to the oldest sector without its last beat, every beat but the last has four symbols and no flag, the output holds while stalled, and a sector without a flag delivers exactly its programmed symbol count (at most that count with a flag)
      - reduced (see below)
-     - bounded, depth 14
+     - bounded, depth 17
    * - ``jeq_frame_ready_bmc``
      - The same, and with the output always ready no sector has ``OVERFLOW``
      - reduced (see below)
-     - bounded, depth 14
+     - bounded, depth 17
 
 The cover tasks ``jeq_timing_cover`` (depth 12) and ``jeq_frame_stall_cover`` (depth 16) reach both ends of the advance and frequency clamps, and a sector of each kind (full length, truncated, without its mark, with an overflow), so that none of the properties holds for want of a reachable case.
 
