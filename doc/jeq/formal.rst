@@ -60,7 +60,7 @@ Framing
      - 4
    * - Output FIFO
      - 64 beats
-     - 1 beat
+     - 1 beat, 4 with the output always ready
    * - Shortest acquisition ``ACQ_MIN``
      - 28 groups
      - 2 groups
@@ -74,7 +74,7 @@ Framing
      - free
      - 0
 
-The counts proved do not depend on the symbol values, and the simulation harness runs the full sizes with free values, programmed marks and output stalls of up to 3,000 cycles.
+The FIFO of the ready task keeps four beats because the FIFO counts as full while its last beat leaves, so a FIFO of one beat overflows under a group a cycle even when the output is always ready. The counts proved do not depend on the symbol values, and the simulation harness runs the full sizes with free values, programmed marks and output stalls of up to 3,000 cycles.
 
 Known limits
 ------------
