@@ -26,47 +26,48 @@ The figures below come from one run of each build on the RTL of this release. Sl
      - Slack (ps)
      - Worst path
    * - ``bhr_jeq_intake``
-     - 7,331
-     - 156
-     - ``s_axis_tvalid_i`` to the sector queue
+     - 7,307
+     - 265
+     - Sector queue entry into the next entry
    * - ``bhr_jeq_timing``
-     - 17,574
+     - 17,258
      - 113
      - Loop state into the phase detector
    * - ``bhr_jeq_interp`` (two)
-     - 23,624
-     - 101
+     - 23,955
+     - 132
      - Interpolator taps into the sum
    * - ``bhr_jeq_fir``
-     - 29,636
-     - 101
-     - Coefficients into the products
+     - 28,344
+     - 126
+     - Products into the 8-bit output
    * - ``bhr_jeq_vit``
-     - 27,920
-     - 113
-     - Branch costs into the cost differences
+     - 25,666
+     - 144
+     - FIR record into the symbol costs
    * - ``bhr_jeq_lms``
-     - 67,229
-     - 132
-     - History span into the gradients
+     - 65,270
+     - 102
+     - Errors into the gradient sums
    * - ``bhr_jeq_frame``
-     - 18,884
-     - 128
-     - Viterbi record and configuration into the search range
+     - 18,830
+     - 174
+     - Squares into the pair sums of the SSE
    * - ``bhr_jeq_cfg``
-     - 15,926
-     - 365
-     - APB write into a slot
+     - 15,788
+     - 371
+     - First beat into a slot
    * - ``bhr_jeq_csr``
-     - 2,843
-     - 421
+     - 2,886
+     - 412
      - First beat into a counter
    * - Block
-     - 211,302
-     - 100
-     - Coefficients into the FIR products
+     - 205,563
+     - 102
+     - Errors into the LMS gradient sums
 
-The block has 29,440 registers.
+The block has 29,493 registers. The synthesizer's own estimate of the layout meets the clock with 192 ps to spare.
+
 
 .. list-table:: Units alone, ``make synth TOP=<unit>``
    :header-rows: 1
@@ -77,29 +78,29 @@ The block has 29,440 registers.
      - Registers
      - Slack (ps)
    * - ``bhr_jeq_intake``
-     - 7,089
+     - 7,070
      - 2,170
-     - 423
+     - 374
    * - ``bhr_jeq_timing``
-     - 19,155
-     - 2,052
-     - 60
+     - 18,750
+     - 2,057
+     - 62
    * - ``bhr_jeq_interp``
-     - 14,527
+     - 14,316
      - 610
-     - 317
+     - 305
    * - ``bhr_jeq_fir``
      - 34,306
      - 2,773
      - 429
    * - ``bhr_jeq_vit``
-     - 31,357
-     - 3,781
-     - 149
+     - 30,681
+     - 3,780
+     - 142
    * - ``bhr_jeq_lms``
-     - 65,031
-     - 9,094
-     - 45
+     - 65,754
+     - 9,095
+     - 74
    * - ``bhr_jeq_frame``
      - 20,097
      - 5,108
@@ -112,6 +113,8 @@ The block has 29,440 registers.
      - 2,763
      - 509
      - 298
+
+Each unit alone was synthesized by its designer after its last change that affected timing, so the rows come from several runs of the same week's RTL. The whole block above is one run on the RTL of this release.
 
 Every unit meets the clock, alone and in the block. A unit alone is built for the full period and sees the port budgets on every port, while the block is built for 80% of the period, so the two slacks of a unit differ. The timing loop and the LMS have the least margin alone, with the NCO's advance and the gradient sums as their longest paths.
 
