@@ -96,15 +96,15 @@ Seed 4100. The acquisition points follow the loop study's (three targets, offset
      - Result
    * - Cycle slips, 40 sectors of 40,960 bits
      - none in 40 sectors
-     - 0
-     - met
+     - 1, in one sector
+     - missed
    * - Sync found in those sectors
      - every sector
-     - 4 of 4 first, 32 of 36 following
+     - 4 of 4 first, 30 of 36 following
      - missed
    * - Loss against the double-precision model in those sectors, worst
      - within 0.3 dB
-     - 0.02 dB (output SNR 11.46 to 11.67 dB)
+     - 0.01 dB (output SNR 11.46 to 11.67 dB without the slipped sector)
      - met
    * - Joint gain, both readers against the better reader alone
      - 1.5 dB
@@ -112,14 +112,14 @@ Seed 4100. The acquisition points follow the loop study's (three targets, offset
      - met
    * - LMS from the reset taps, second sector against the MMSE taps held
      - within 0.5 dB
-     - 0.29 dB (11.24 dB against 11.54 dB)
+     - 0.29 dB (11.25 dB against 11.53 dB)
      - met
    * - False marks, all 276 sectors of the run
      - none
-     - 3, each also found by the double-precision model
+     - 1, also found by the double-precision model
      - missed
 
-In the same 40 sectors the acquisition RMS is 14.6% pooled over the first sectors and 8.0% over the following ones, and the tracking RMS is 3.1% pooled. The four missed marks lie in sectors whose timing is within 8% of a symbol. The double-precision model misses the mark in three of them as well.
+The four tracks of full sectors were drawn at offsets of +0.026%, -0.119%, +0.115% and -0.183%. Over their 40 sectors the acquisition RMS is 17.9% pooled over the first sectors and 11.4% over the following ones, and the tracking RMS is 3.5% pooled. The slip is in a following sector of the -0.183% track that left acquisition with an RMS error of 31%, and the double-precision model slips there too (output SNR 1.59 dB, model 1.57 dB). Five of the six missed marks lie in sectors whose acquisition error is below 7%, and the double-precision model misses five of the six as well.
 
 Acquisition RMS, pooled, with the sync marks found:
 
@@ -134,50 +134,50 @@ Acquisition RMS, pooled, with the sync marks found:
    * - [16, 32, 16]
      - 0
      - 4.4%, 8 of 8
-     - 8.4%, 16 of 16
+     - 10.0%, 16 of 16
      - 0
    * - [16, 32, 16]
      - ±0.1%
-     - 8.7%, 8 of 8
-     - 9.3%, 16 of 16
+     - 10.0%, 8 of 8
+     - 10.9%, 16 of 16
      - 0
    * - [16, 32, 16]
      - ±0.2%
-     - 15.8%, 8 of 8
-     - 7.8%, 16 of 16
-     - 2
+     - 23.8%, 7 of 8
+     - 11.4%, 16 of 16
+     - 9
    * - [16, 19, 6]
      - 0
-     - 22.9%, 8 of 8
-     - 31.2%, 14 of 16
+     - 20.5%, 8 of 8
+     - 26.4%, 13 of 16
      - 11
    * - [16, 19, 6]
      - ±0.1%
-     - 24.6%, 6 of 8
-     - 29.6%, 13 of 16
-     - 30
+     - 20.9%, 6 of 8
+     - 29.1%, 14 of 16
+     - 27
    * - [16, 19, 6]
      - ±0.2%
-     - 32.2%, 6 of 8
-     - 21.9%, 12 of 16
-     - 56
+     - 37.0%, 5 of 8
+     - 27.5%, 12 of 16
+     - 53
    * - [16, 14, 5]
      - 0
-     - 25.7%, 6 of 8
-     - 25.3%, 12 of 16
-     - 26
+     - 22.5%, 7 of 8
+     - 20.0%, 12 of 16
+     - 24
    * - [16, 14, 5]
      - ±0.1%
-     - 26.3%, 6 of 8
-     - 30.0%, 12 of 16
-     - 31
+     - 24.3%, 5 of 8
+     - 30.3%, 9 of 16
+     - 30
    * - [16, 14, 5]
      - ±0.2%
-     - 41.4%, 7 of 8
-     - 32.8%, 15 of 16
-     - 55
+     - 43.4%, 7 of 8
+     - 35.1%, 13 of 16
+     - 52
 
-No point meets the 4% target. With ``[16, 32, 16]`` the following sectors, which carry the frequency term, do better than the first sectors at ±0.2% and worse at 0 and ±0.1%. Two sectors of the ``[16, 14, 5]`` point at offset 0 found a false mark, which the double-precision model finds too, and delivered data one and two symbols off with no slip.
+No point meets the 4% target. With ``[16, 32, 16]`` the following sectors, which carry the frequency term, do better than the first sectors at ±0.2% and worse at 0 and ±0.1%.
 
 How the runs are made
 ~~~~~~~~~~~~~~~~~~~~~
@@ -189,4 +189,4 @@ For the LMS, one track starts from the reset taps and adapts, and a second track
 Model used for the comparison
 -----------------------------
 
-The measurement's model follows the interface, with the zero-phase start from groups 4 to 7 and the jump before group 28, and carries the frequency term of the last placed group. The RTL's dumps (groups, data symbols, sync position and final frequency) are also compared with the fixed-point model on the same files. They are identical in 8 of 18 sectors of ``make jeq-accuracy`` and 176 of 276 of ``make jeq-accuracy-long``. In the first sectors that differ, the placements agree up to group 94 or later, after the first LMS updates have reached the FIR, and where both deliver data the output symbols part a few groups before the placements do. In one first sector that was traced (target ``[16, 14, 5]``, mark at 278), the FIR outputs agreed up to group 91, and the first difference was in the Viterbi's decisions of groups 72 and 73. A Viterbi written directly from the interface's *Tentative Viterbi* section, run on the same y, gives the RTL's decisions and not the model's, so that difference lies in the model. The model's Viterbi chooses its survivors one symbol at a time, where the interface chooses them a group at a time, and the two can break a tie differently. Ties are rare in double precision, so the loss figures above, which are measured against the double-precision model, are little affected.
+The measurement's model follows the interface, with the zero-phase start from groups 4 to 7 and the jump before group 28, and carries the frequency term of the last placed group. The RTL's dumps (groups, data symbols, sync position and final frequency) are also compared with the fixed-point model on the same files. They are identical in 8 of 18 sectors of ``make jeq-accuracy`` and 196 of 276 of ``make jeq-accuracy-long``. In the first sectors that differ, the placements agree up to group 135 or later, after the first LMS updates have reached the FIR, and where both deliver data the output symbols part a few groups before the placements do. In one first sector that was traced (target ``[16, 14, 5]``, mark at 278), the FIR outputs agreed up to group 91, and the first difference was in the Viterbi's decisions of groups 72 and 73. A Viterbi written directly from the interface's *Tentative Viterbi* section, run on the same y, gives the RTL's decisions and not the model's, so that difference lies in the model. The model's Viterbi chooses its survivors one symbol at a time, where the interface chooses them a group at a time, and the two can break a tie differently. Ties are rare in double precision, so the loss figures above, which are measured against the double-precision model, are little affected.
