@@ -223,11 +223,11 @@ The limits are the specification's. Figures of the channel were measured on the 
 | Data symbol after the beat that lets its group be placed, output ready high | at most 64 cycles | 23 at most | `make test` (`jeq_latency`, latency check of every test) |
 | Loop delays D and D_acq | at most 24 and 14 groups | 24 and 14, every error arriving before it is due (assertions) | `make test` |
 | Transaction model against the RTL, every output beat and register read | bit-exact | equal in every test of `dv/jeq/tests.mk` | `make test` |
-| RMS timing error over the preamble's last 64 symbols | below 4% | missed: 4.4% at best (`[16, 32, 16]` without offset, first sectors), 15.8% and 7.8% at ±0.2% for first sectors and sectors with a carried frequency term, 22% to 41% for the asymmetric targets | `make jeq-accuracy`, `make jeq-accuracy-long` |
-| Sync marks and cycle slips, 40 sectors of 40,960 bits | every mark found, no slip | no slip, but 4 of 40 marks missed (the double-precision model misses 3 of them on the same samples) | `make jeq-accuracy-long` |
+| RMS timing error over the preamble's last 64 symbols | below 4% | missed: 4.4% at best (`[16, 32, 16]` without offset, first sectors), 23.8% and 11.4% at ±0.2% for first sectors and sectors with a carried frequency term, 20% to 43% for the asymmetric targets | `make jeq-accuracy`, `make jeq-accuracy-long` |
+| Sync marks and cycle slips, 40 sectors of 40,960 bits | every mark found, no slip | missed: 1 slip, and 6 of 40 marks missed; the double-precision model slips in the same sector and misses 5 of the 6 marks on the same samples | `make jeq-accuracy-long` |
 | Joint gain, both readers against the better reader alone, after LMS | at least 1.5 dB | 1.72 dB (11.51 dB against 9.79 dB) | `make jeq-accuracy-long` |
-| LMS from the reset taps, second sector against the MMSE taps | within 0.5 dB | 0.29 dB short (11.24 dB against 11.54 dB) | `make jeq-accuracy-long` |
-| Output SNR of the RTL against the double-precision model | within 0.3 dB | 0.01 dB at most with `[16, 32, 16]`, 0.02 dB over the 40 long sectors; a sector that slips loses more, as the model does | `make jeq-accuracy`, `make jeq-accuracy-long` |
+| LMS from the reset taps, second sector against the MMSE taps | within 0.5 dB | 0.29 dB short (11.25 dB against 11.53 dB) | `make jeq-accuracy-long` |
+| Output SNR of the RTL against the double-precision model | within 0.3 dB | 0.01 dB at most with `[16, 32, 16]`, also over the 40 long sectors; a sector that slips loses more, as the model does | `make jeq-accuracy`, `make jeq-accuracy-long` |
 | Setup slack at 640 MHz, ASAP7 slow corner, whole block, after 25 ps of clock uncertainty | at least 0 | +101.8 ps, 205,563 cells, 29,493 registers | `make synth TOP=bhr_jeq` |
 | Viterbi alone at 640 MHz (design review E4) | at least 0 | +142 ps, metric loop 702 ps | `make synth TOP=bhr_jeq_vit` |
 | Mutants of the equalizer's rows | every one killed, at most two waived | 30 rows: 24 killed, 2 waived as equivalent, 1 that does not build, 3 alive (see known issues); the 25 rows of the ten units without a survivor run in CI | `make mutants` |
