@@ -461,12 +461,12 @@ A full status queue can be forced from the ports only by statuses that wait for 
 Mutation probe
 --------------
 
-The mutation probe measures how well the tests catch faults in the control logic of the units where control bugs hide. It is separate from the mutant table of ``make mutants``, which it leaves unchanged, and it does not run in CI. Every row of its table, ``dv/mutants/probe.tsv``, is a deliberate test bug. ``dv/mutants/probe.py`` applies each one to a copy of ``rtl/`` in ``build/probe/ID`` with the copy-and-apply code of ``dv/mutants/run.py``, so the design itself is never changed.
+The mutation probe measures how well the tests catch faults in the control logic of the units where control bugs hide, and in the BMU and the lane. It is separate from the mutant table of ``make mutants``, which it leaves unchanged, and it does not run in CI. Every row of its table, ``dv/mutants/probe.tsv``, is a deliberate test bug. ``dv/mutants/probe.py`` applies each one to a copy of ``rtl/`` in ``build/probe/ID`` with the copy-and-apply code of ``dv/mutants/run.py``, so the design itself is never changed.
 
 Mutants
 ~~~~~~~
 
-The probe takes every line of the files below that the draw of ``dv/mutants/draw.py`` accepts, which leaves out declarations, comments, assertions and simulation-only code, and changes it once with the first operator of the draw's fixed list that fits the line. Lines that only carry payload (samples, bank values, LLRs and the means and variance that initialization computes) are left to the datapath mutants of the CI table. The script names them in ``PAYLOAD``.
+The probe takes every line of the files below that the draw of ``dv/mutants/draw.py`` accepts, which leaves out declarations, comments, assertions and simulation-only code, and changes it once with the first operator of the draw's fixed list that fits the line. Lines of the control units that only carry payload (samples, bank values, LLRs and the means and variance that initialization computes) are left to the datapath mutants of the CI table. The script names them in ``PAYLOAD``. The BMU and the lane are probed on every line the draw accepts.
 
 .. list-table::
    :header-rows: 1
@@ -500,11 +500,19 @@ The probe takes every line of the files below that the draw of ``dv/mutants/draw
      - ``bhr_csr_stats``
      - ``csr_counters``, ``csr_apb``, ``csr_quality``, ``csr_map``
      - 30
+   * - ``bhr_bmu``
+     - ``bhr_bmu``, ``bhr_bmu_pattern``
+     - ``bmu_random``, ``bmu_corners``, ``bmu_parity``
+     - 140
+   * - ``bhr_lane``
+     - ``bhr_lane``, ``bhr_lane_ctrl``, ``bhr_lane_acs``, ``bhr_lane_llr``
+     - ``lane_random``, ``lane_random_odd``, ``lane_back_to_back``, ``lane_corners``, ``lane_reset``
+     - 242
 
 Running the probe
 ~~~~~~~~~~~~~~~~~
 
-``make probe`` runs every row that has not been run yet, unit by unit in the order of the table, with ``PROBE_JOBS`` (3) mutants at a time. ``PROBE_ARGS`` passes options to the script: ``--units`` and ``--ids`` select rows, ``--limit N`` tries only the first N top-level tests of each mutant, ``--go-on`` takes up the rows that a limited run left alive, ``--rerun`` runs rows again, and ``--eqy IDS`` writes equivalence jobs. Run it on the cores you may use, for example ``taskset -c 2-7 make probe PROBE_ARGS="--units bhr_merge --limit 3"``. The script writes each outcome into the table as soon as it is known, so an interrupted run can go on where it stopped.
+``make probe`` runs every row that has not been run yet, unit by unit in the order of the table, with ``PROBE_JOBS`` (3) mutants at a time. ``PROBE_ARGS`` passes options to the script: ``--units`` and ``--ids`` select rows, ``--limit N`` tries only the first N top-level tests of each mutant, ``--go-on`` takes up the rows that a limited run left alive, ``--rerun`` runs rows again, and ``--eqy IDS`` writes equivalence jobs. Run it on the cores you may use, for example ``taskset -c 2-7 make probe PROBE_ARGS="--units bhr_merge --limit 3"``. The script writes each outcome into the table as soon as it is known, so an interrupted run can go on where it stopped. Two runs must not share one table, because each writes the whole table.
 
 Every test that the probe may use must first pass on the unchanged design. Their run times are kept in ``build/probe/baseline-SIM.tsv`` together with a digest of ``rtl/``, and reused while ``rtl/`` is unchanged. Each mutant then runs its tests one at a time and stops at the first kill, in this order:
 
@@ -512,23 +520,27 @@ Every test that the probe may use must first pass on the unchanged design. Their
 #. the top-level tests that the script names first for the unit;
 #. the other tests of ``dv/tests.mk``, by baseline time divided by one plus the mutants of the unit that the test has killed so far.
 
-A mutant is killed when a test fails after its simulation has run, which means a ``TEST FAILED`` line (the cycle watchdog prints one too), a failed assertion or an ``$error``. A build error, a failure before the simulation started and a wall-clock time-out are no kill. A test is stopped after five times its baseline time, and at least 180 s, and the next test then runs. A row reads ``alive`` when a limited run tried all its tests without a kill, and ``survived`` only when every test was tried.
+A mutant is killed when a test fails after its simulation has run, which means a ``TEST FAILED`` line (the cycle watchdog prints one too), a failed assertion or an ``$error``. A build error, a failure before the simulation started and a wall-clock time-out are no kill. A test is stopped after five times its baseline time, and at least 180 s, and the next test then runs. A row reads ``alive`` when a limited run tried all its tests without a kill, and ``survived`` only when every test was tried. A row that is shown equivalent reads ``equivalent (proved)`` or ``equivalent (reasoned)``, and its note gives the reason.
 
-The probe runs in the team simulator. A top-level test there costs an elaboration of a few seconds and its run, for example 18 s for ``smoke`` and 2,450 s for all top-level tests together on a machine loaded by other runs (``make test``, two jobs). A Verilator build of ``tb_top`` on the same machine had not finished after 47 minutes, against about six minutes on an idle machine, so one build a mutant would cost more than the tests it saves.
+The probe runs in the team simulator. A top-level test there costs an elaboration of a few seconds and a run of 5 to 30 s. A mutant that survives every top-level test costs about 510 s, and 650 s when the two longest regressions come last, with three mutants at a time on a machine loaded by other runs. A Verilator build of ``tb_top`` on a loaded machine had not finished after 47 minutes, against about six minutes on an idle machine, so one build a mutant would cost more than the tests it saves.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``python3 dv/mutants/probe.py --eqy ID`` writes an equivalence job for eqy in ``build/probe/eqy/ID``. It compares the unit's module before and after the change as one partition with eqy's ``sat`` strategy, and you run it with ``eqy -f ID.eqy`` in that folder. The job can prove a mutant equivalent only where the module's outputs do not change. A mutant that is equivalent because of what the rest of the block feeds the module, such as a reset value that is overwritten before use, an output that nothing reads or a queue slot that is never read, cannot be proved this way and is argued in the table of survivors. As a check of the job, it fails on p065, the killed mutant next to p064.
 
+The job proves nothing on ``bhr_ingress_sched`` or ``bhr_bmu_pattern``. It passes p454 and p461, which change a job length and a job entry of the scheduler and are killed by ``smoke``, and p675, which inverts the error sign of the pattern unit and is killed by ``bmu_corners``. Its other passes on these modules (p458, p558, p560) are therefore not counted, and every equivalent of the scheduler, the BMU and the lane is argued.
+
 Results
 ~~~~~~~
 
-The figures below come from one pass over the table with ``--limit 3`` and three mutants at a time, in the team simulator, on the RTL of this release. Each mutant ran its own tests and then at most the three top-level tests of its unit's first list, so a mutant that these tests leave alive has not met the rest of the suite. The pass over ``bhr_rls_issue`` to ``bhr_merge`` took about 80 minutes and the part of ``bhr_ingress_sched`` about 25 minutes, on a machine shared with other heavy runs.
+The control units were probed in three passes, three mutants at a time in the team simulator. The first pass took every row with ``--limit 3``, so that a mutant met its own tests and at most three top-level tests. The second took the rows of ``bhr_csr_stats`` and the last nine of ``bhr_ingress_sched``, which the first pass had not reached, against the whole suite (39 mutants in 1,186 s). The third took the 23 scheduler rows that the first pass had left alive against the rest of the suite, ``snapshot_reuse`` first (23 mutants in 3,209 s), and a last run took ``p282`` of ``bhr_coef_access``, which a simulator fault had left undecided, through the whole suite (852 s). Every row of the scheduler and the statistics counters that no test killed has therefore met every test of ``dv/tests.mk``. The rows of ``bhr_rls_cand``, ``bhr_coef`` and ``bhr_merge`` that the first pass left alive are all equivalent, and apart from ``p282`` they met only their own tests and three top-level tests.
+
+The lane's step control moved into ``bhr_lane_ctrl`` and the per-pattern counters took a prefix adder while the third pass ran, so its last rows and the lane probe ran on the later RTL. Neither change touched a probed line of the control units, whose rows were not run again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 10 10 10 10 10 18
+   :widths: 20 10 10 10 10 10 10 10 10
 
    * - Unit
      - Mutants
@@ -537,12 +549,14 @@ The figures below come from one pass over the table with ``--limit 3`` and three
      - Build error
      - Equivalent, proved
      - Equivalent by reasoning
-     - Not decided
+     - Survived, listed
+     - Alive or not decided
    * - ``bhr_rls_issue``
      - 62
      - 61
      - 0
      - 1
+     - 0
      - 0
      - 0
      - 0
@@ -554,14 +568,16 @@ The figures below come from one pass over the table with ``--limit 3`` and three
      - 2
      - 3
      - 0
+     - 0
    * - ``bhr_coef``
      - 219
      - 184
      - 4
      - 23
      - 0
-     - 7
-     - 1
+     - 8
+     - 0
+     - 0
    * - ``bhr_merge``
      - 95
      - 87
@@ -570,34 +586,38 @@ The figures below come from one pass over the table with ``--limit 3`` and three
      - 0
      - 1
      - 0
+     - 0
    * - ``bhr_ingress_sched``
      - 127
-     - 93
-     - 0
+     - 100
+     - 8
      - 2
      - 0
+     - 14
+     - 3
      - 0
-     - 32 (9 not run)
    * - ``bhr_csr_stats``
      - 30
+     - 29
      - 0
      - 0
      - 0
      - 0
+     - 1
      - 0
-     - 30 (30 not run)
    * - Total
      - 590
-     - 477
-     - 4
+     - 513
+     - 12
      - 33
      - 2
-     - 11
-     - 63
+     - 26
+     - 4
+     - 0
 
-A row killed by a new test counts once, under that column.
+A row killed by a new test counts once, under that column. A row that survived and is listed met every test without being shown equivalent, and the table below gives its reason. The last column counts the rows left undecided, of which there are none.
 
-Most kills come from the unit's own tests. ``rls_random`` killed 112 of the 113 killed mutants of ``bhr_rls_issue`` and ``bhr_rls_cand``, ``formal_coef`` 120 of the 188 of the bank and ``bank_commands`` 61, ``formal_merge`` all 87 of the merge, and ``smoke`` 88 of the 93 of the scheduler. Many of these kills are assertions of the RTL itself, which the tests run with.
+Most kills come from the unit's own tests. ``rls_random`` killed 112 of the 113 killed mutants of ``bhr_rls_issue`` and ``bhr_rls_cand``, ``formal_coef`` 120 of the 188 of the bank and ``bank_commands`` 61, ``formal_merge`` all 87 of the merge, ``csr_counters`` 20 and ``csr_map`` 8 of the 29 of the statistics counters, and ``smoke`` 93 of the 108 of the scheduler. Many of these kills are assertions of the RTL itself, which the tests run with.
 
 Inverting an enumerated state or an unpacked array does not build, so the state assignments of ``bhr_coef_access`` and ``bhr_coef_init``, and the pointer arrays of the merge, are not probed. The draw's operator list has no other operator for these lines.
 
@@ -615,11 +635,11 @@ Survivors
    * - p121
      - ``bhr_coef.sv`` 154
      - ``count + ...`` made ``count - ...`` in the count of discarded entries
-     - Killed by ``init_partial_discard``. Every test so far discarded 0 or all 32 entries, and -32 equals 32 in the 6-bit count
+     - Killed by ``init_partial_discard``. Every test before it discarded 0 or all 32 entries, and -32 equals 32 in the 6-bit count
    * - p177, p178, p179
      - ``bhr_coef.sv`` 359 to 361
      - Reset value of ``select_q``, ``dirty_q`` and ``owner_q`` inverted
-     - Killed by ``reset_pass_reads``. The pass after reset overwrites all three, and no test read ``ENTRY_STATE`` during that pass
+     - Killed by ``reset_pass_reads``. The pass after reset overwrites all three, and no test before it read ``ENTRY_STATE`` during that pass
    * - p064, p066
      - ``bhr_rls_cand.sv`` 72, 74
      - ``<`` made ``<=`` and ``>`` made ``>=`` in the clamp of ``FORGET_K``
@@ -644,6 +664,14 @@ Survivors
      - ``bhr_coef_access.sv`` 84
      - Default of ``field_image`` made all ones
      - Equivalent by reasoning. ``bhr_csr`` answers fields 9 to 15 itself, so the default is never taken
+   * - p256, p290, p291
+     - ``bhr_coef_access.sv`` 118, 194, 195
+     - Write and read arms of a bank access swapped, the merged entry inverted
+     - Killed by ``bank_commands`` on a second run. In the first pass the simulator met an internal fault, started the run again and passed the time limit, after ``bank_commands`` had already printed mismatches
+   * - p282
+     - ``bhr_coef_access.sv`` 177
+     - Reset value of ``err_q`` set
+     - Equivalent by reasoning, after it survived the whole suite (the first pass was cut short by a simulator fault). ``err_q`` is read only in ``AccRespond``, and the only way into ``AccRespond`` passes ``AccIdle``, which loads ``err_q`` with the request's error
    * - p301, p302
      - ``bhr_coef_init.sv`` 72, 73
      - Default of ``index_d`` and ``drain_d`` inverted
@@ -652,107 +680,156 @@ Survivors
      - ``bhr_merge.sv`` 313
      - Reset value of ``main_q`` set
      - Equivalent by reasoning. ``main_q`` is read only with ``main_valid_q``, and every load that sets ``main_valid_q`` loads ``main_q``
-   * - p458, p483 to p499, p508 to p512
-     - ``bhr_ingress_sched.sv`` 111 to 212
-     - ``>=`` made ``>`` in the store and snapshot ages, the snapshot frontier moved, reset values of the ages, frontiers, slot and job registers changed, the F job length inverted
-     - Not decided. Alive after ``smoke``, ``sector_lengths`` and ``stall_out_of_order``, and the rest of the suite was not run on them
-   * - p539 to p542, p545, p547
-     - ``bhr_ingress_sched.sv`` 287 to 302
-     - Snapshot retirement: the reach subtracted, ``&&`` made ``||``, the retire condition inverted, a pending retirement never set, the reset of its registers inverted
-     - Not decided, as above. These change when a parity's snapshot may be taken again, so they are the first to follow up with a test that starts a sector while the previous sector's slots still read their snapshot
    * - p468
      - ``bhr_ingress_sched.sv`` 125
      - ``>=`` made ``>`` in the start age
      - Killed by ``throughput``, which the first pass did not reach
-   * - p256, p290, p291
-     - ``bhr_coef_access.sv`` 118, 194, 195
-     - Write and read arms of a bank access swapped, the merged entry inverted
-     - Killed by ``bank_commands`` on a second run. In the first pass the simulator met an internal fault, started the run again and passed the time limit, after ``bank_commands`` had already printed mismatches
-   * - p282
-     - ``bhr_coef_access.sv`` 177
-     - Reset value of ``err_q`` set
-     - Not decided. Alive after ``formal_coef``, ``bank_commands`` and ``status_queue``, and ``adapt_training_basic`` passed the time limit after the same internal fault
+   * - p483, p485
+     - ``bhr_ingress_sched.sv`` 157, 159
+     - ``>=`` made ``>`` in the store ages
+     - Killed by ``regress_b``. A ring entry frees a cycle late, and the latency check finds a beat that waited past 320 cycles
+   * - p489, p491, p492, p539, p541, p542, p545, p547
+     - ``bhr_ingress_sched.sv`` 165 to 302
+     - Snapshot frontier inverted or moved two or four positions on, the reach subtracted in the retirement, ``&&`` made ``||``, the retire condition inverted, a pending retirement never set, the reset of its registers inverted
+     - Killed by ``snapshot_reuse``. Every one lets a sector's first beat take its parity's snapshot while the last slots of the sector before of that parity still read it, which no earlier test could show
+   * - p488, p490
+     - ``bhr_ingress_sched.sv`` 164, 166
+     - ``>=`` made ``>`` in the snapshot ages
+     - Survived the whole suite, and listed. The snapshot is freed a cycle late, which holds the next first beat of that parity a cycle longer. The LLRs and their order are unchanged, and no limit of the specification depends on that cycle
+   * - p495
+     - ``bhr_ingress_sched.sv`` 178
+     - Reset value of ``age_q`` inverted (0)
+     - Survived the whole suite, and listed. Each lane's first slot after reset starts up to 63 cycles late, and ring entries free two positions later until then. The pass after reset holds the input for most of that time, and the LLRs are unchanged
+   * - p496
+     - ``bhr_ingress_sched.sv`` 179
+     - Reset value of ``prev_age_q`` inverted
+     - Equivalent by reasoning. ``prev_age_q`` is read only while ``age_q`` is below ``StoreAge``, which happens only after a slot start, and every slot start loads ``prev_age_q`` from ``age_q``
+   * - p498, p499
+     - ``bhr_ingress_sched.sv`` 181, 182
+     - Reset values of ``store_done_q`` and ``snap_done_q`` moved
+     - Equivalent by reasoning. The reset value lives for the first cycle after reset only, while the pass after reset holds the input and no retirement is pending
+   * - p508 to p512
+     - ``bhr_ingress_sched.sv`` 208 to 212
+     - Reset values of the slot and job registers set
+     - Equivalent by reasoning. The lane and the stream readers read them only from a slot start on, and every slot start loads them
+   * - p458
+     - ``bhr_ingress_sched.sv`` 111
+     - Length of the F job inverted
+     - Equivalent by reasoning. The length only marks padding in the F stream. Inverted it marks bit 63 of a full window, whose forward step feeds no LLR, and nothing of a shorter window, whose bits past the end put out no LLR. The bit information comes from the B stream
+   * - p540
+     - ``bhr_ingress_sched.sv`` 288
+     - Check of slot Q + 3 moved to slot Q - 3
+     - Equivalent by reasoning. The next sector of the same parity starts at position Q + 8 or later, whose entry frees only once slot Q + 5 is done with the store. Slot Q + 5 starts at least 64 cycles after slot Q + 3 in the same lane, so the check of slot Q + 3 never holds a first beat
+   * - p549
+     - ``bhr_ingress_sched.sv`` 304
+     - Reset value of ``retire_pos_q`` set
+     - Equivalent by reasoning. A sector end sets the pending flag and loads the position in the same cycle, and the position is not used while the flag is clear
+   * - p555, p558, p560
+     - ``bhr_ingress_sched.sv`` 327 to 332
+     - Reset, start value and count of ``spacing_q`` changed
+     - Equivalent by reasoning. ``spacing_q`` feeds only the assertion ``SlotSpacing_A``, so the mutant weakens that check and leaves the design unchanged (p555 does not even read in synthesis)
+   * - p572
+     - ``bhr_csr_stats.sv`` 242
+     - Saturated count made 0
+     - Survived the whole suite, and listed. A per-pattern count saturates only after 2^32 events, which no simulation reaches, and the unit test checks saturation only on the 8-bit instance of the shared counter
 
+The three tests that the probe added are in ``dv/tb/bhr_tb_probe_tests.svh`` and run with the other top-level tests. ``reset_pass_reads`` resets the block from idle and twice in mid-sector, with entries dirty, selected and owned by a sector, and reads ``ENTRY_STATE`` and ``STATUS`` back to back from the first cycle after each reset through the pass. Every entry state must read clean, select 0 and owned by firmware, and ``STATUS`` must not show ``INIT_DONE`` while ``INIT_BUSY`` is set. ``init_partial_discard`` issues ``CMD.INIT`` after sectors that leave 13 or 14 of the 32 entries dirty, with nothing in flight, and ``DISCARD_COUNT`` must move by exactly the number of dirty entries read before the command.
 
-The two tests that the probe added are in ``dv/tb/bhr_tb_probe_tests.svh`` and run with the other top-level tests. ``reset_pass_reads`` resets the block from idle and twice in mid-sector, with entries dirty, selected and owned by a sector, and reads ``ENTRY_STATE`` and ``STATUS`` back to back from the first cycle after each reset through the pass. Every entry state must read clean, select 0 and owned by firmware, and ``STATUS`` must not show ``INIT_DONE`` while ``INIT_BUSY`` is set. ``init_partial_discard`` issues ``CMD.INIT`` after sectors that leave 13 or 14 of the 32 entries dirty, with nothing in flight, and ``DISCARD_COUNT`` must move by exactly the number of dirty entries read before the command. The scoreboard compares every read of both tests with the model as usual.
+``snapshot_reuse`` runs sixteen rounds of three sectors from idle: one window and 1 to 10 beats, then one or two beats, then two windows. The first sector ends one window after its start, so both lanes start its last two slots together, and the third sector, which takes the first sector's snapshot parity, must wait for those slots to stop reading the snapshot rather than for its ring entry. The test writes new LLR scales, the clip-erase control and a committed bank change as soon as the first sector's first beat is in, and requires every third sector to start after those writes. The scoreboard compares every LLR of the three tests with the model as usual, so a snapshot that is taken too early shows in the last LLRs of the first sector.
 
-Not run
-~~~~~~~
+No row has been run under Verilator. A row shown equivalent by reasoning has been argued from the RTL alone and has no proof.
 
-The pass stopped at the deadline of this release. These rows have not been run and read ``not run`` in the table:
+BMU and lane
+~~~~~~~~~~~~
 
-* ``bhr_ingress_sched``: p549, p552 and p554 to p560, the lines from 304 to 332 (the reset of the retire positions, the hold-off output, and the lane position and spacing registers);
-* ``bhr_csr_stats``: all 30 rows, p561 to p590. They were drawn again after the per-pattern counters gained their read-ahead, so they name the lines of this release.
+The BMU and the lane were probed on their present RTL, with the lane's step control and alpha buffer in ``bhr_lane_ctrl``. Every mutant ran its unit's own tests first (``--limit 0``, 382 mutants in 1,779 s), and those left alive then ran the three top-level tests named first for the unit (``--go-on --limit 3``): ``smoke``, ``apriori_extremes`` and ``erasure_bursts`` for the BMU, and ``first_after_reset``, ``reset_mid_traffic`` and ``smoke`` for the lane. No other top-level test was run on them.
 
-No row left alive by the first pass has met the whole suite, and no alive row has been run under Verilator. A row shown equivalent by reasoning has been argued from the RTL alone and has no proof.
-
-Earlier probe of the BMU and lane
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The unit tests of the BMU and the lane were measured against mutants of the five files below the two units (``bhr_bmu``, ``bhr_bmu_pattern``, ``bhr_lane``, ``bhr_lane_acs`` and ``bhr_lane_llr``). The mutant draw finds 280 lines in them that it can change, and each of them was changed once with the draw's first operator, in a scratch table apart from the committed one. Four of these mutants do not build (an inversion of an assignment pattern or of an unpacked array) and are left out. All figures were taken in the team simulator, on an earlier version of these units, and the probe has not been repeated on the pipelined BMU and lane. Those before of the fresh draw and of the other lines come from ``bmu_random`` and ``lane_random``. Those after are the same with these two tests alone and with every unit test of the mutant's unit.
-
-.. list-table:: Mutants left alive
+.. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 20 10 10 10 10 10 10 10 10
 
-   * - Draw
+   * - Unit
      - Mutants
-     - Alive before
-     - Alive after
-   * - Earlier draw of 150 lines
-     - 150
-     - 23
-     - 23
-   * - Fresh draw of 60 lines (seed 4711)
-     - 59
-     - 10
-     - 9
-   * - The other 220 lines
-     - 217
-     - 30
-     - 29
-   * - All 280 lines
-     - 276
-     - 40
-     - 38
+     - Killed
+     - Killed by a new test
+     - Build error
+     - Equivalent, proved
+     - Equivalent by reasoning
+     - Survived, listed
+     - Alive or not decided
+   * - ``bhr_bmu``
+     - 140
+     - 129
+     - 0
+     - 3
+     - 0
+     - 8
+     - 0
+     - 0
+   * - ``bhr_lane``
+     - 242
+     - 192
+     - 0
+     - 4
+     - 0
+     - 46
+     - 0
+     - 0
+   * - Total
+     - 382
+     - 321
+     - 0
+     - 7
+     - 0
+     - 54
+     - 0
+     - 0
 
-Two survivors were test gaps, and both are now killed:
+Two of the build errors, p630 and p633, change constants of ``bhr_bmu_pattern``. An elaboration check of the module stops the first, and elaboration of the second does not finish within the time limit. ``bmu_corners`` killed all 129 killed mutants of the BMU and ``lane_reset`` 191 of the 192 of the lane, because the probe tries the fastest unit test first. No mutant that the unit tests left alive was killed by the three top-level tests, and every one of them is equivalent for one of the reasons below. The earlier probe of these units, on their RTL before the BMU was pipelined, found the same kinds.
 
-* ``lead_active_q`` of ``bhr_lane`` reset high. The lane then runs a slot timetable from reset and puts out a non-empty descriptor 28 cycles later, with no slot started. The tests always started the first slot within 16 cycles of reset, and a slot start restarts the lead-in before that descriptor is due. The idle start of the lane testbench kills it in ``lane_random``, ``lane_random_odd`` and ``lane_reset``.
-* The costs of patterns that are not built read all ones instead of 0. No test built the BMU with fewer than 32 patterns. The 16-pattern instance of the BMU testbench kills it in all three BMU tests.
-
-The other 38 survivors are equivalent. No input sequence that the port descriptions allow can show them, for the reasons in the table. The five compares of ``min4`` were also checked over every ordering of four inputs with ties. The sixth (``a_c``) does change the result and its mutant is killed.
-
-.. list-table:: Equivalent mutants
+.. list-table:: Equivalent mutants of the BMU and lane
    :header-rows: 1
-   :widths: 8 42 50
+   :widths: 22 38 40
 
-   * - Count
+   * - Rows
      - Mutated code
      - Reason
-   * - 13
-     - ``>`` made ``>=`` or ``<`` made ``<=`` in ``prior_positive_d``, ``prior_negative_d`` and the ``APRI_CAP`` compare of ``bhr_bmu``, the cost cap of ``bhr_bmu_pattern``, the limits of abs(APP), LLR and magnitude in ``bhr_lane_llr``, and five compares of ``min4``
-     - The compare changes only when both sides are equal, and then both branches give the same value. A zero lambda has a zero term, a product at ``APRI_CAP`` or a cost at C is its own cap, a value at a limit is the limit, and ``min4`` returns one of two equal inputs
-   * - 4
+   * - p592, p593, p595, p917
+     - Every stage inverted in the parity, flat and a-priori delays of ``bhr_bmu`` and the ``apri_q`` delay of ``bhr_lane_llr``
+     - The stages that are read (parity 4 and 6, flat 8, a-priori 5, ``apri_q`` 4) sit behind an even number of inversions
+   * - p605, p606, p609, p704, p939, p958, p960, p964
+     - ``>`` made ``>=`` or ``<`` made ``<=`` in ``prior_positive_d``, ``prior_negative_d`` and the ``APRI_CAP`` compare of ``bhr_bmu``, the cost cap of ``bhr_bmu_pattern``, and the limits of magnitude, LLR and APP magnitude in ``bhr_lane_llr``
+     - The compare changes only when both sides are equal, and then both branches give the same value. A zero lambda has a zero term, a product at ``APRI_CAP`` or a cost at C is its own cap, and a value at a limit is the limit
+   * - p895, p897 to p900
+     - Five compares of ``min4`` in ``bhr_lane_llr``
+     - ``min4`` then returns the other of two equal inputs. The sixth compare (``a_c``) changes the result and is killed
+   * - p934 to p937
      - Both compares and both limit values of ext in ``bhr_lane_llr``
      - The limit is never reached. For one bit, abs(min1 - min0) is at most one branch cost, C + A, plus the spread of beta, 4 (C + A). So abs(APP) is at most 20,475 and abs(ext) at most 22,523, below 32,767
-   * - 13
-     - Reset values of ``slot_q``, ``lead_count_q``, ``parity_q``, ``step_active_q``, ``step_first_q``, ``start_q``, ``step_q``, ``f_from_acq_q``, ``b_from_acq_q``, ``write_dir_q``, ``read_dir_q`` and ``last_dir_q`` in ``bhr_lane``, and ``step_active_q`` kept high after step 63
-     - While ``lead_active_q`` and ``run_q`` are low, every engine holds its metrics and no alpha write, alpha read or LLR takes place, and the slot start, the first record and the step load rewrite each register before a job uses it. ``last_dir_q`` only renames the alpha entries, because F writes and the next B reads with the same value
-   * - 2
-     - Every stage inverted in the ``bit_info_q`` delay of ``bhr_lane`` (8 stages) and the ``apri_q`` delay of ``bhr_lane_llr`` (4 stages)
-     - An even number of inversions leaves the output unchanged
-   * - 4
-     - ``init`` of FA and BA in ``bhr_lane``, ``chain_next`` of an engine that is not chained in ``bhr_lane_acs``, the default of ``llr_d`` in ``bhr_lane_llr``
-     - FA and BA have ``chain_i`` tied low and no chained ACS, so they never read ``init_i`` or select ``chain_next``. Every field of ``llr_d`` is assigned after its default
-   * - 1
-     - ``enter_o`` all ones at a start without a chain in ``bhr_lane_acs``
+   * - p957
+     - Default of ``llr_d`` in ``bhr_lane_llr``
+     - Every field of ``llr_d`` is assigned after its default
+   * - p676
+     - Mask of the error complement in ``bhr_bmu_pattern`` made two bits wider
+     - The wider mask is cut back to the width of ``complement``, which keeps the same bits
+   * - p735, p736, p739, p740
+     - ``init`` and ``chain`` of FA and BA in ``bhr_lane``
+     - FA and BA are built without the chain, so ``init_i``, ``chain_i`` and ``load_i`` reach only the assertion ``ChainBuilt_A``, which holds because ``load_i`` of FA and BA stays low
+   * - p885, p888
+     - Start metrics all ones in ``bhr_lane_acs``, for a chained engine without an acquisition and for an engine that is not chained
      - The LLR former reads alpha and beta relative to state 0, so any vector of equal metrics acts as all zero
-   * - 1
-     - ``win_q`` of ``bhr_lane`` loaded in every cycle but the one of ``win_load``
+   * - p862
+     - ``win_q`` of ``bhr_lane_ctrl`` loaded in every cycle but the one of ``win_load``
      - ``slot_q`` holds from the cycle after a slot start until the next start, at least 64 cycles later, so ``win_q`` already holds ``b_win`` of the slot when ``win_valid_o`` rises, and ``win_o`` is read only with ``win_valid_o``
-
-You can repeat the probe with a scratch map that names one unit test for each of the five files. Draw into a table of your own with ``python3 dv/mutants/draw.py --table build/mutprobe/table.tsv --map MAP --count 60 --seed SEED`` followed by the five file stems, and run it with ``python3 dv/mutants/run.py --table TABLE --units '...' --sim SIM``. Run the second command from a copy of the repository, because it always works in ``build/mutants`` below the folder it is started from.
+   * - p798
+     - ``load_q`` of ``bhr_lane_ctrl`` kept high through the acquisition
+     - A chained engine reads its start copy only at its step 0, the cycle after the acquisition load, so copies taken later are never read
+   * - p801, p832
+     - ``acq_active_q`` and ``step_active_q`` of ``bhr_lane_ctrl`` kept high after step 63
+     - The step count runs on, but the run and start flags still clear at step 63, the count is read only while they are set, and the next load restarts it
+   * - p749, p751, p766, p775 to p783, p805 to p810, p812 to p814
+     - Reset values of ``slot_q``, ``lead_count_q``, ``parity_q``, ``acq_active_q``, ``acq_step_q``, the start, run and load flags, ``f_from_acq_q``, ``b_from_acq_q``, ``step_active_q``, ``step_first_q``, ``step_q`` and the three alpha directions in ``bhr_lane_ctrl``
+     - Before the first slot start no engine result, alpha entry or LLR reaches an output. The acquisition and step loads restart every engine, the first F job rewrites the alpha entries before a B job reads them, and the slot start and the two loads rewrite each of these registers before a job reads it. ``last_dir_q`` only renames the alpha entries, because F writes and the next B reads with the same value
 
 Accuracy measurement
 --------------------
