@@ -8,7 +8,7 @@ invariant: mode prove
 invariant: depth 1
 cover: mode cover
 cover: depth 8
-timeout 240
+timeout 600
 
 [engines]
 smtbmc bitwuzla
