@@ -94,7 +94,7 @@ The stage times below were measured by that command in a fresh clone of this rel
 | `make mutants` | 487 | 345 |
 | Detector steps, the whole run | 3,979 (66 minutes) | 5,670 (95 minutes) |
 
-The detector's steps do not fit in 45 minutes on two cores (see *Known issues*). The six coverage builds took 11 minutes instead of 42, because the BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, and because every coverage build hands the compiler four pieces of C++ for each build job. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes instead of 40. Most of the coverage step is now the 51 top-level tests under Verilator, which took 2,274 s of test time on two jobs. In this run `make test` failed on 14 of the equalizer's tests, `make coverage` failed on `bhr_ingress` and `bhr_lane`, which now only connect their units and have no points, and passed on the same data once they were listed as such, and `make mutants` stopped on m040, whose line of `bhr_rls_gain` has moved.
+The detector's steps do not fit in 45 minutes on two cores (see *Known issues*). The six coverage builds took 11 minutes instead of 42, because the BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, and because every coverage build hands the compiler four pieces of C++ for each build job. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes instead of 40. Most of the coverage step is now the 51 top-level tests under Verilator, which took 2,274 s of test time on two jobs. In this run `make test` failed on 14 of the equalizer's tests, `make coverage` failed on `bhr_ingress` and `bhr_lane`, which now only connect their units and have no points, and passed on the same data once they were listed as such, and `make mutants` stopped on m040, whose line of `bhr_rls_gain` had moved and which now points at its present line.
 
 The equalizer's share was timed apart, step by step under `taskset -c 0,1` on the same loaded machine: its tests of `make test` took 51 s, its Viterbi proof 137 s and its three other proofs about 200 s of `make formal`, its mutant rows 70 s of `make mutants`, and `make jeq-accuracy` about 70 s, about 9 minutes in all against the 30 it may take. `make jeq-accuracy` is the only step of its own in `.ci/run`, and the stage table lists it apart.
 
