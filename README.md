@@ -118,7 +118,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | All-features regression, at least 100 sectors a seed | every check passes | 3 seeds in CI and 24 more (1001 to 1024) passed, three of them on a second run (two time-outs under memory pressure, one corner check of the test corrected) | `make test` (`regress_a` to `regress_c`), `make regress SEEDS=24` |
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 96.6% of its branches as lcov counts them (2,153 of 2,159 lines, 789 of 790 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
-| Mutation probe of the control logic (outside the table) | | 590 mutants of six units: 481 killed (4 of them by tests added for the probe), 33 did not build, 13 equivalent (2 proved), 63 alive or not run (see known issues) | `make probe` |
+| Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their present RTL: 382 mutants, 321 killed, 7 did not build, 54 equivalent by reasoning | `make probe` |
 | Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +31.3 ps in the timing report, total negative slack 0, synthesizer's layout estimate +96 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 14 units passed (table below), `bhr_merge` among them laid out whole past the specification's 40,000 cells; every module but the top and its reset synchronizer lies inside one of them | `make pnr` |
 | Routed netlists equal to their RTL | proved | 14 of 14 laid-out units proved, `bhr_merge` with the values that its RTL leaves open (reads past an array's end) taken as any value | `make equiv` |
