@@ -82,19 +82,19 @@ To measure CI on two cores, start it in a fresh clone with an empty home folder:
 env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
 ```
 
-The stage times below were measured by that command in a fresh clone of this release, on two cores of the eight-core machine, while other runs kept its load average between 17 and 42. The run was not repeated on all eight cores, because the machine was shared. The last column gives the times of release 1.0, also measured on two cores of a loaded machine.
+The stage times below were measured by that command in a fresh clone of this release, less its last commits, which changed only what the coverage summary prints and the documents. It ran on two cores of the eight-core machine while other runs kept the machine's load average between 16 and 34, and it was not repeated on all eight cores, because the machine was shared. The last column gives the times of release 1.0, also measured on two cores of a loaded machine.
 
 | Step | Wall time on two cores (s) | Release 1.0 (s) |
 | --- | --- | --- |
-| `make versions`, `make elab` | 7 | 5 |
-| `make accuracy`, `make adaptation` (82 and 42 s, with `make lint` beside them) | 143 | 107 |
-| `make test` (69 tests of the detector, 57 of the equalizer) | 484 | 488 |
-| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 1,978 | 4,088 |
-| `make formal` (with the equalizer's Viterbi proof) | 880 | 637 |
-| `make mutants` | 487 | 345 |
-| Detector steps, the whole run | 3,979 (66 minutes) | 5,670 (95 minutes) |
+| `make versions`, `make elab` | 9 | 5 |
+| `make accuracy`, `make adaptation` (105 and 46 s, with `make lint` beside them) | 170 | 107 |
+| `make test` (69 tests of the detector, 57 of the equalizer) | 542 | 488 |
+| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 1,233 | 4,088 |
+| `make formal` (with the equalizer's Viterbi proof) | 564 | 637 |
+| `make mutants` | 248 | 345 |
+| Detector steps, the whole run | 2,766 (46 minutes) | 5,670 (95 minutes) |
 
-The detector's steps do not fit in 45 minutes on two cores (see *Known issues*). The six coverage builds took 11 minutes instead of 42, because the BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, and because every coverage build hands the compiler four pieces of C++ for each build job. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes instead of 40. Most of the coverage step is now the 51 top-level tests under Verilator, which took 2,274 s of test time on two jobs. In this run `make test` failed on 14 of the equalizer's tests, `make coverage` failed on `bhr_ingress` and `bhr_lane`, which now only connect their units and have no points, and passed on the same data once they were listed as such, and `make mutants` stopped on m040, whose line of `bhr_rls_gain` has moved.
+The detector's steps miss 45 minutes on two cores by about a minute (see *Known issues*). The six coverage builds were done 10 minutes into the coverage step, where they had taken 42 minutes. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes, where it had taken 40 in CI. Most of the coverage step is now the 51 top-level tests under Verilator, which took 1,021 s of test time on two jobs. An earlier run of the same steps under a heavier load took 66 minutes, 33 of them in `make coverage`, so these times depend much on what else the machine runs. In this run `make test` failed on 14 of the equalizer's tests and `make mutants` stopped on m040, whose line of `bhr_rls_gain` has moved, and every other step passed.
 
 ## Measured results
 
@@ -172,4 +172,4 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
 - The mutation probe did not run `bhr_csr_stats` (30 lines) or 9 lines of `bhr_ingress_sched`. 23 mutants of `bhr_ingress_sched` survived the three top-level tests they ran against and were not run against the rest of the suite, one mutant of `bhr_coef_access` is undecided after a simulator fault, and 11 mutants are judged equivalent by reasoning only. 33 lines could not be mutated, because the draw's operators do not fit an enum or an unpacked array. The earlier probe of the BMU and lane was not repeated on their present RTL.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
-- The detector's steps of `.ci/run` took 66 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces and the small unit testbenches at `-O0`). The coverage step alone took 33 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` now also run the equalizer's tests and proof. It was not timed on eight cores.
+- The detector's steps of `.ci/run` took 46 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). An earlier run under a heavier load took 66 minutes. The coverage step took 21 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` also run the equalizer's tests and proof. It was not timed on eight cores.
