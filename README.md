@@ -82,9 +82,9 @@ To measure CI on two cores, start it in a fresh clone with an empty home folder:
 env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
 ```
 
-The stage times below were measured by that command in a fresh clone of this release, less its last commits, which changed only what the coverage summary prints and the documents. It ran on two cores of the eight-core machine while other runs kept the machine's load average between 16 and 34, and it was not repeated on all eight cores, because the machine was shared. The last column gives the times of release 1.0, also measured on two cores of a loaded machine.
+The stage times below were measured by that command in a fresh clone of this release, less its last commits, which changed only what the coverage summary prints and the documents. It ran on two cores of the eight-core machine while other runs kept the machine's load average between 16 and 34, and it was not repeated on all eight cores, because the machine was shared. The last column gives the times of the run before the coverage builds were cut, also on two cores of a loaded machine.
 
-| Step | Wall time on two cores (s) | Release 1.0 (s) |
+| Step | Wall time on two cores (s) | Before the cuts (s) |
 | --- | --- | --- |
 | `make versions`, `make elab` | 9 | 5 |
 | `make accuracy`, `make adaptation` (105 and 46 s, with `make lint` beside them) | 170 | 107 |
@@ -94,7 +94,7 @@ The stage times below were measured by that command in a fresh clone of this rel
 | `make mutants` | 248 | 345 |
 | Detector steps, the whole run | 2,766 (46 minutes) | 5,670 (95 minutes) |
 
-The detector's steps miss 45 minutes on two cores by about a minute (see *Known issues*). The six coverage builds were done 10 minutes into the coverage step, where they had taken 42 minutes. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes, where it had taken 40 in CI. Most of the coverage step is now the 51 top-level tests under Verilator, which took 1,021 s of test time on two jobs. An earlier run of the same steps under a heavier load took 66 minutes, 33 of them in `make coverage`, so these times depend much on what else the machine runs. In this run `make test` failed on 14 of the equalizer's tests and `make mutants` stopped on m040, whose line of `bhr_rls_gain` has moved, and every other step passed.
+The detector's steps miss 45 minutes on two cores by about a minute (see *Known issues*). The six coverage builds were done 10 minutes into the coverage step, where they had taken 42 minutes. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes, where it had taken 40 in CI. Most of the coverage step is now the 51 top-level tests under Verilator, which took 1,021 s of test time on two jobs. An earlier run without the `-O0` builds, under a load average of up to 42, took 66 minutes, 33 of them in `make coverage`, so these times depend much on what else the machine runs. In this run `make test` failed on 14 of the equalizer's tests and `make mutants` stopped on m040, whose line of `bhr_rls_gain` has moved, and every other step passed.
 
 ## Measured results
 
