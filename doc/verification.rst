@@ -343,7 +343,7 @@ Coverage
 
 * an exclusion no longer starts, or ends, on the line that its fragment names (checked before any test runs),
 * a test fails, or no coverage data was written,
-* lcov fails, or a design file is missing from its list (the packages, ``bhr_ddnp`` and ``bhr_ram_1r1w`` may have no points),
+* lcov fails, or a design file is missing from its list (the packages, ``bhr_ram_1r1w``, ``bhr_ddnp``, ``bhr_ingress`` and ``bhr_lane`` may have no points),
 * a design file is below 90% of its lines or of its branches (``COVERAGE_LIMIT``),
 * a cover property or a covergroup bin was never hit and is not listed in ``dv/coverage_unhit.txt``,
 * a listed point is not in the data (a listed point that was hit is only reported, so that the list can be trimmed),
@@ -362,7 +362,7 @@ Verilator puts a counter on every statement block and on every arm of a decision
 
 On the data of this release the lines are the same as in the count of the earlier releases (2,128 of 2,134), which took every source line inside a block or an arm. The branches are not. That count took every arm of an ``if``, ``else if``, ``else``, ``case`` or ``?:`` once, 649 in all. lcov counts 778, because a block that shares its line with an arm is a branch too, a point that spans several lines is a branch on each of them where another point sits, and an arm alone on its line is none. Every branch of both counts was hit. Without the instance names taken out, an arm that some instances never take is a missed branch. ``bhr_rls_pp`` then stood at 75.9% of its branches, because the top carries of its partial products are reached by some of its instances only, and ``bhr_rls_add``, ``bhr_csr_adder`` and ``bhr_ingress_stream`` were also below 90%.
 
-Continuous assignments carry points only for ``?:``, functions in packages (``csr_decode`` and ``reg_access`` of ``bhr_csr_pkg``) carry none, and a generate branch that is not built carries none. ``bhr_ddnp``, ``bhr_ram_1r1w`` (whose every instance is a macro) and the packages therefore have no figures. Concurrent assertions carry no points. The cover properties of the RTL are counted apart from the lines and branches.
+Continuous assignments carry points only for ``?:``, functions in packages (``csr_decode`` and ``reg_access`` of ``bhr_csr_pkg``) carry none, and a generate branch that is not built carries none. ``bhr_ddnp``, ``bhr_ingress`` and ``bhr_lane``, which only connect their units beside excluded checkers, ``bhr_ram_1r1w`` (whose every instance is a macro) and the packages therefore have no figures. Concurrent assertions carry no points. The cover properties of the RTL are counted apart from the lines and branches.
 
 The BMU is measured in ``tb_bmu`` alone. Its eight instances in ``tb_top`` and four in ``tb_lane`` are built without points (``dv/coverage_bmu_off.vlt``), because their counters made these two builds take most of the time of ``make coverage``. ``tb_bmu`` builds a full BMU and one of 16 pattern units on the same inputs, and checks both against the model. The BMU declares no cover property.
 
