@@ -534,9 +534,9 @@ The job proves nothing on ``bhr_ingress_sched`` or ``bhr_bmu_pattern``. It passe
 Results
 ~~~~~~~
 
-The control units were probed in three passes, three mutants at a time in the team simulator. The first pass took every row with ``--limit 3``, so that a mutant met its own tests and at most three top-level tests. The second took the rows of ``bhr_csr_stats`` and the last nine of ``bhr_ingress_sched``, which the first pass had not reached, against the whole suite (39 mutants in 1,186 s). The third took the 23 scheduler rows that the first pass had left alive against the rest of the suite, ``snapshot_reuse`` first (23 mutants in 3,209 s), and a last run took ``p282`` of ``bhr_coef_access``, which a simulator fault had left undecided, through the whole suite (852 s). Every row of the scheduler and the statistics counters that no test killed has therefore met every test of ``dv/tests.mk``. The rows of ``bhr_rls_cand``, ``bhr_coef`` and ``bhr_merge`` that the first pass left alive are all equivalent, and apart from ``p282`` they met only their own tests and three top-level tests.
+The control units were probed in five runs, three mutants at a time in the team simulator. The first pass took every row with ``--limit 3``, so that a mutant met its own tests and at most three top-level tests. The second took the rows of ``bhr_csr_stats`` and the last nine of ``bhr_ingress_sched``, which the first pass had not reached, against the whole suite (39 mutants in 1,186 s). The third took the 23 scheduler rows that the first pass had left alive against the rest of the suite, ``snapshot_reuse`` first (23 mutants in 3,209 s), and a fourth run took ``p282`` of ``bhr_coef_access``, which a simulator fault had left undecided, through the whole suite (852 s). A fifth run took the other 13 rows of ``bhr_rls_cand``, ``bhr_coef`` and ``bhr_merge`` that the first pass had left alive, all of them equivalent, through the whole suite on the later RTL (13 mutants in 2,502 s), and none was killed. Every row of the six control units that no test killed has therefore met every test of ``dv/tests.mk`` and its unit's own tests.
 
-The lane's step control moved into ``bhr_lane_ctrl`` and the per-pattern counters took a prefix adder while the third pass ran, so its last rows and the lane probe ran on the later RTL. Neither change touched a probed line of the control units, whose rows were not run again.
+The lane's step control moved into ``bhr_lane_ctrl`` and the per-pattern counters took a prefix adder while the third pass ran, so its last rows and the lane probe ran on the later RTL. Neither change touched a probed line of the control units, and their killed rows were not run again.
 
 .. list-table::
    :header-rows: 1
