@@ -170,6 +170,6 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The merge's descriptor FIFO would overflow if one lane handed empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, and an assertion (`DescSpacing_A`) checks it, but the merge does not guard against it in logic.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed.
 - Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
-- The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of `bhr_rls_cand`, `bhr_coef` and `bhr_merge` (all but `p282`) met only three top-level tests, and those of the BMU and lane only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
+- The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of the BMU and lane met only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
 - `.ci/run` takes 95 minutes on two cores, against the hour it must fit, after two rounds of cuts (a faster compile of the coverage build, lint beside the accuracy runs, parallel mutant baselines, and the thirteen longest proof tasks moved to `make formal-full`). The coverage step alone took 68 minutes, 42 of them in the six testbench builds. Splitting the simulator's C++ into more pieces than build jobs, or building the unit testbenches with fewer pattern units, are the next steps. It was not timed on eight cores in this release.
