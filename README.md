@@ -82,7 +82,7 @@ To measure CI on two cores, start it in a fresh clone with an empty home folder:
 env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
 ```
 
-The stage times below were measured by that command in a fresh clone of this release, less its last commits, which changed only what the coverage summary prints and the documents. It ran on two cores of the eight-core machine while other runs kept the machine's load average between 16 and 34, and it was not repeated on all eight cores, because the machine was shared. The last column gives the times of the run before the coverage builds were cut, also on two cores of a loaded machine.
+The stage times below were measured by that command in a fresh clone of the detector's work of this release, before the equalizer's last units, proofs and measurements were merged. It ran on two cores of the eight-core machine while other runs kept the machine's load average between 16 and 34. A later run of the whole `.ci/run` of this release, without `taskset`, on all eight cores of the same machine while other runs still used some of it, took 1,411 s: 1,369 s for the detector's steps (coverage 727 s, formal 240 s, test 219 s) and 42 s for `make jeq-accuracy`. The last column gives the times of the run before the coverage builds were cut, also on two cores of a loaded machine.
 
 | Step | Wall time on two cores (s) | Before the cuts (s) |
 | --- | --- | --- |
@@ -176,7 +176,7 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
 - The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of the BMU and lane met only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
-- The detector's steps of `.ci/run` took 46 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). An earlier run under a heavier load took 66 minutes. The coverage step took 21 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` also run the equalizer's tests and proof. It was not timed on eight cores.
+- The detector's steps of `.ci/run` took 46 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). An earlier run under a heavier load took 66 minutes. The coverage step took 21 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` also run the equalizer's tests and proofs. On eight cores the whole run took 24 minutes.
 
 ## Equalizer
 
