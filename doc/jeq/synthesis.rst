@@ -114,7 +114,7 @@ The block has 29,493 registers. The synthesizer's own estimate of the layout mee
      - 509
      - 298
 
-Each unit alone was synthesized by its designer after its last change that affected timing, so the rows come from several runs and not from one RTL. The whole block above is one run on the RTL of this release.
+Each unit alone was synthesized after its last change that affected timing, so the rows come from several runs and not from one RTL. The whole block above is one run on the RTL of this release.
 
 Every unit meets the clock, alone and in the block. A unit alone is built for the full period and sees the port budgets on every port, while the block is built for 80% of the period, so the two slacks of a unit differ. The timing loop and the LMS have the least margin alone, with the NCO's advance and the gradient sums as their longest paths.
 
