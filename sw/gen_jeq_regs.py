@@ -6,6 +6,9 @@ import re
 import sys
 from pathlib import Path
 
+# The reStructuredText readers are the detector header generator's
+from gen_regs import hex32, list_tables, parse_number, plain, section_text
+
 ROOT = Path(__file__).resolve().parent.parent
 SPEC = ROOT / "doc" / "jeq" / "interface.rst"
 HEADER = ROOT / "sw" / "include" / "bhr_jeq_regs.h"
@@ -15,57 +18,6 @@ ACCESSES = ("RO", "RW", "WO", "RW1C")
 
 def fail(message):
     sys.exit(f"gen_jeq_regs: {message}")
-
-
-def section_text(text, title):
-    """The body of the section with this title, up to the next title of the same level."""
-    lines = text.splitlines()
-    for number, line in enumerate(lines[:-1]):
-        underline = lines[number + 1]
-        if line.strip() == title and underline and set(underline) <= set("-=~^") \
-                and len(underline) >= len(title):
-            level = underline[0]
-            body = []
-            for index in range(number + 2, len(lines)):
-                following = lines[index + 1] if index + 1 < len(lines) else ""
-                if following and set(following) == {level} and len(following) >= len(lines[index]) \
-                        and lines[index].strip():
-                    break
-                body.append(lines[index])
-            return "\n".join(body)
-    fail(f"no section {title!r} in {SPEC}")
-
-
-def list_tables(body):
-    """Rows of every list-table in a section, each row a list of cell strings."""
-    tables = []
-    rows = None
-    for line in body.splitlines():
-        if line.startswith(".. list-table::"):
-            rows = []
-            tables.append(rows)
-            continue
-        if rows is None:
-            continue
-        match = re.match(r"^   \* - (.*)$", line)
-        if match:
-            rows.append([match.group(1).strip()])
-            continue
-        match = re.match(r"^     - ?(.*)$", line)
-        if match and rows:
-            rows[-1].append(match.group(1).strip())
-            continue
-        if line.startswith("       ") and rows:
-            rows[-1][-1] += " " + line.strip()
-    return tables
-
-
-def plain(cell):
-    return cell.replace("``", "").strip()
-
-
-def parse_number(text):
-    return int(text.replace("_", ""), 16) if text.lower().startswith("0x") else int(text)
 
 
 def parse_offset(cell):
@@ -160,10 +112,6 @@ def read_registers(text):
     if len(set(offsets)) != len(offsets) or any(offset % 4 for offset in offsets):
         fail("two registers share a word, or an offset is not a word address")
     return registers
-
-
-def hex32(value):
-    return f"0x{value:08X}u"
 
 
 def write_header(registers):
