@@ -200,7 +200,7 @@ For every step k and pattern p:
 #. q = t1 n1 + t2 n2.
 #. e = 8 n0 - ((q + 64) >>> 7), the whitened error with five fraction bits, and E = min(|e|, 8191).
 #. s = E * E.
-#. cost = min(C, ((s * rm) >> rs) + lterm), with C = ``COST_CAP``.
+#. cost = min(C, (s * rm) >> rs) + lterm, with C = ``COST_CAP``. The cap applies to the quadratic term alone, so the cost lies in 0 to C + L, where L = 1023 is the largest lterm.
 
 When any bit of the pattern, b[k-4] to b[k], is erased, cost = 0 for all 32 patterns of the step. Bits before the sector's first bit are not erased.
 
@@ -233,7 +233,7 @@ For every bit k of the sector, with alpha'(s) = alpha[k](s) - alpha[k](0) and be
 * hard decision = 1 when APP < 0, else 0;
 * APP magnitude = min(63, (|APP| * SO + 512) >> 10).
 
-The hard decision and the APP magnitude are used by adaptation and statistics. Every metric is held modulo 2^w (w = ``METRIC_W``), and the constants meet 4(C + A) < 2^(w-1) and 5C + A < 2^(w-1), so the values above are exact.
+The hard decision and the APP magnitude are used by adaptation and statistics. Every metric is held modulo 2^w (w = ``METRIC_W``), and the constants meet 4(C + L + A) < 2^(w-1) and 5(C + L) + A < 2^(w-1), so the values above are exact.
 
 Constants
 ~~~~~~~~~
@@ -248,16 +248,16 @@ Constants
      - 7
      - Cost unit 2^-D nats
    * - ``COST_CAP`` (C)
-     - 2047
-     - Channel cost cap (16 nats)
+     - 4095
+     - Cap of the quadratic term of the channel cost (32 nats)
    * - ``APRI_CAP`` (A)
      - 2048
      - A-priori term cap (16 nats)
    * - ``METRIC_W`` (w)
-     - 15
+     - 16
      - State metric width
 
-The fixed-point study in *Fixed-point study* sets these. The state metrics are 15 bits wide, where 12-bit metrics were first intended, because no 12-bit point of the study meets the hard-decision limit of 1 in 10^4 (the best reaches 2.7 x 10^-4, see *Fixed-point study*, section *Sweep*).
+The fixed-point study in *Fixed-point study* sets these. The state metrics are 16 bits wide, where 12-bit metrics were first intended, because no 12-bit point of the study meets the hard-decision limit of 1 in 10^4, and the quadratic term needs a cap of more than 16 nats of its own to keep the LLR error within 1 LSB on a white-noise channel (see *Fixed-point study*, section *Sweep*).
 
 Coefficient bank
 ----------------
