@@ -282,7 +282,7 @@ A mark ends at symbol e when e - L + 1 >= 4A, the symbols e - L + 1 to e all hav
 Flow control
 ------------
 
-Data beats enter an output FIFO of 64 beats, and the last beat of each sector is held apart until the sector closes. The FIFO is full when it holds 64 beats, even in a cycle in which a beat leaves it, so a data beat that arrives in that cycle finds it full. When a data beat finds the FIFO full, it and every later data symbol of the sector are dropped, and the sector closes with ``OVERFLOW``. With ``m_axis_tready_i`` held high, no FIFO ever fills. Because a group is placed at most once per cycle, the FIFO absorbs an output stall of up to 64 cycles that begins with the FIFO empty. Stalls that follow each other with only a few ready cycles between them add up, and a stall loses data only when it outlasts the FIFO's free space.
+Data beats enter an output FIFO of 66 beats, and the last beat of each sector is held apart until the sector closes. The FIFO is full when it holds 66 beats, even in a cycle in which a beat leaves it, so a data beat that arrives in that cycle finds it full. When a data beat finds the FIFO full, it and every later data symbol of the sector are dropped, and the sector closes with ``OVERFLOW``. A group is placed at most once per cycle, so at most one data beat enters the FIFO a cycle. When ``m_axis_tready_i`` has been high in every cycle since ``m_axis_tvalid_o`` was last low, the FIFO holds at most one beat, and an output stall of up to 64 cycles that begins then loses no data, at every supported ratio. Stalls that follow each other with only a few ready cycles between them add up, and a stall loses data only when it outlasts the FIFO's free space.
 
 A sector's slot is freed when its last beat has been taken and its groups have all passed the block, which is when the sector is reported (see `Readouts`_). The slot is free from the cycle after the later of the two. Slots are used in order. A sector is lost only when 16 sectors hold slots at its first beat, which takes an output stall that lasts over 16 sector starts. With read gates of one beat each arriving back to back, a stall of 16 cycles is enough to lose a sector. With gates of G beats, a stall of about 16 G cycles is.
 
