@@ -684,7 +684,7 @@ Registers are 32 bits wide at word addresses. Bits outside the listed fields rea
 
 A register marked as captured per sector takes effect from the next sector on. ``CTRL`` and ``LLR_SCALE`` are captured at the sector's first input beat (see `Requests that meet`_), and ``ADAPT_CTRL``, ``P_LIMIT``, ``VAR_FLOOR``, ``VAR_CEIL``, ``INIT_DELTA`` and ``QUALITY_CTRL`` at its first output transfer (see `Controls`_ and `Sector quality`_). A register marked as read by initialization takes effect at the next initialization pass, which reads it in its first cycle. ``STATUS`` and ``ENTRY_STATE`` show the state in the cycle the read completes. Offsets 0x06C to 0x0FC and 0x200 to 0xFFC, and every offset from 0x2080, are unmapped.
 
-Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. Every counter saturates at 2^32 - 1 and is cleared by ``CMD.CLEAR_STATS``. `Statistics`_ gives the exact cycle from which a read sees an event. A sticky bit set in the same cycle as its clear stays set. An event is visible in ``ERROR`` no later than four cycles after it happens. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
+Field indices 9 to 15 of the windows are unmapped, and an access to them, like a write to the active window, completes with an error at once, even during an initialization pass. ``CMD`` and ``ERROR`` act only when ``pstrb_i[0]`` is high. When ``CMD`` is written with ``INIT`` while a pass runs, the pass restarts. Every counter saturates at 2^32 - 1 and is cleared by ``CMD.CLEAR_STATS``. `Statistics`_ gives the exact cycle from which a read sees an event. A sticky bit set in the same cycle as its clear stays set. An ``ERROR`` event of cycle e is seen by reads that complete in cycle e + 2 or later, and a clear that completes in cycle c removes the events of cycles up to c - 2, so an event of cycle c - 1 or c stays set. A beat that both changes the tag or training flag and is the over-length beat adds 2 to ``FRAMING_COUNT``.
 
 Requests that meet
 ------------------

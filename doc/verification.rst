@@ -456,7 +456,6 @@ Where *Interface specification* leaves a value open, the model takes the reading
 * ``CMD.INIT`` completing in the last cycle of a pass lets that pass end as usual and starts a new one from the next cycle.
 * A bank window access is a read or write of fields 0 to 8 through the shadow window, or a read of fields 0 to 8 through the active window. Writes to the active window and accesses to fields 9 to 15 complete at once with an error and are never pending.
 * ``status_ready_o`` is high whenever no pass runs and fewer than four statuses are queued, counted as ``STATUS_LEVEL`` counts them. A status applied in a cycle frees its place from the next cycle.
-* An ``ERROR`` event shows in reads from one to four cycles after it. A clear removes a set that happened before the clear's cycle.
 * The quality figures count the sector's bits as the ports carry them, so a sector of N bits gives ``QUALITY_BITS`` = N up to 2^20 - 1.
 
 Not yet covered

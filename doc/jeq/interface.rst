@@ -255,7 +255,7 @@ J moves the instants forward by the fraction of a symbol that brings them onto t
 Frequency carry
 ~~~~~~~~~~~~~~~
 
-A sector starts with the f that the previous sector (the last one not lost) had after its last placed group when that sector found its sync mark in a group whose tracking error was applied (the mark's last symbol in a group g with g + D at most its last group), never reached the clamp, and no ``RATIO`` write came between the two sectors' first beats. Otherwise it starts from ``RATIO``. A lost sector in between does not count as a first beat here, so a ``RATIO`` write before a lost sector cancels the carry into the next sector that takes a slot. After reset the first sector starts from ``RATIO``.
+A sector starts with the f that the previous sector (the last one not lost) had after its last placed group when that sector found its sync mark in a group whose tracking error was applied (the mark's last symbol in a group g with g + D at most its last group), never reached the clamp, and no ``RATIO`` write came between the two sectors' first beats or in the cycle of the second. Otherwise it starts from ``RATIO``. A lost sector in between does not count as a first beat here, so a ``RATIO`` write before a lost sector cancels the carry into the next sector that takes a slot. After reset the first sector starts from ``RATIO``.
 
 LMS
 ~~~
@@ -289,7 +289,7 @@ A sector's slot is freed when its last beat has been taken and its groups have a
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Bits outside the listed fields read 0 and ignore writes. An access to an unmapped address, or a write to a read-only register, completes with ``pslverr_o`` high and changes nothing, and such a read returns 0. A write to a read-write register applies ``pstrb_i`` byte by byte. Every access but a waiting ``TAP`` write completes in its first access cycle, and a write is visible to reads from the next cycle.
+Registers are 32 bits wide at word addresses. Bits outside the listed fields read 0 and ignore writes. An access to an unmapped address, or a write to a read-only register, completes with ``pslverr_o`` high and changes nothing, and such a read returns 0. A write to a read-write register applies ``pstrb_i`` byte by byte. ``CMD`` and ``STATUS`` act only when ``pstrb_i[0]`` is high. Every access but a waiting ``TAP`` write completes in its first access cycle, and a write is visible to reads from the next cycle.
 
 Register map
 ~~~~~~~~~~~~
@@ -432,7 +432,7 @@ Register map
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits and saturates at 2^32 - 1. ``SECTOR_COUNT`` and ``LOST_COUNT`` count at a sector's first beat. The others count when the sector is reported (see `Readouts`_), and the sticky flags of ``STATUS`` are set at the same time, except ``LOST``, which is set at the first beat. ``CLAMP_COUNT`` and ``STATUS.CLAMP`` count every sector that reached the clamp in any of its groups. The jump J is never clamped and never counts as reaching the clamp.
+Every counter is 32 bits and saturates at 2^32 - 1. ``SECTOR_COUNT`` and ``LOST_COUNT`` count at a sector's first beat, and a read that completes in that cycle returns the count before it. The others count when the sector is reported (see `Readouts`_), and the sticky flags of ``STATUS`` are set at the same time, except ``LOST``, which is set at the first beat. ``CLAMP_COUNT`` and ``STATUS.CLAMP`` count every sector that reached the clamp in any of its groups. The jump J is never clamped and never counts as reaching the clamp.
 
 Readouts
 ~~~~~~~~
@@ -444,13 +444,13 @@ Taps
 
 A write of ``TAP[i]`` makes the written value pending for tap i. It replaces an earlier pending value of the same tap. A write with some strobes low takes the bytes it does not write from the value a read of ``TAP[i]`` returns in the cycle of the write, not from a pending value. The next first beat that takes a slot captures every pending value and clears them, and the captured values become taps when that sector starts, as `Initial taps`_ says. Up to four captured sets can wait for their sectors to start. While four wait, a ``TAP`` write waits (``pready_o`` low) until the oldest of them has started, which takes a few tens of cycles at most.
 
-A read returns the tap as the FIR last used it. Between sectors that is the value the next sector starts from, unless values were captured for it. A read during a sector returns the taps of a group of that sector.
+A read returns the tap as the FIR last used it. Between sectors that is the value the next sector starts from, unless values were captured for it. While sectors are in the block, that is the taps of a group of one of them.
 
 Requests that meet
 ------------------
 
 * A register write during a sector changes nothing of that sector. It takes effect from the next sector's first beat, which captures it. A write in the same cycle as a first beat is captured by that sector.
-* A ``RATIO`` write between two first beats cancels the frequency carry into the second sector, whatever the value written.
+* A ``RATIO`` write cancels the frequency carry as `Frequency carry`_ states, whatever the value written.
 * A ``TAP[i]`` write is captured by the next first beat and meets the LMS only when that sector starts, where the captured value wins over the value the LMS left. A write in the same cycle as a first beat is captured by that sector.
 * ``CMD.CLEAR_COUNTS`` in the same cycle as a counted event clears the counter, and the event is not counted.
 * A ``STATUS`` write of 1 in the same cycle as the event that sets the bit leaves the bit set.
