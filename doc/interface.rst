@@ -257,7 +257,7 @@ Constants
      - 16
      - State metric width
 
-The fixed-point study in *Fixed-point study* sets these. The state metrics are 16 bits wide, where 12-bit metrics were first intended, because no 12-bit point of the study meets the hard-decision limit of 1 in 10^4, and the quadratic term needs a cap of more than 16 nats of its own to keep the LLR error within 1 LSB on a white-noise channel (see *Fixed-point study*, section *Sweep*).
+The fixed-point study in *Fixed-point study* sets these. The state metrics are 16 bits wide, where 12-bit metrics were first intended, because no 12-bit point of the study meets the hard-decision limit of 1 in 10^4 and the quadratic term has a cap of its own, of 32 nats, beside the log term (see *Fixed-point study*, section *Sweep*). A cap on the sum of the two would cut the LLRs of a white-noise channel, whose log term is about 2.4 nats.
 
 Coefficient bank
 ----------------
