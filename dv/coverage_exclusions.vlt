@@ -12,8 +12,8 @@ coverage_off -file "*/dv/*"
 // Simulation-only checkers
 // These `ifndef SYNTHESIS blocks hold reference models and the signals of assertions. They
 // are not built into the netlist.
-coverage_off -file "*rtl/bhr_bmu.sv" -lines 150-173 // 150 "`ifndef SYNTHESIS" 173 "`endif"
-coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 340-405 // 340 "`ifndef SYNTHESIS" 405 "`endif"
+coverage_off -file "*rtl/bhr_bmu.sv" -lines 146-169 // 146 "`ifndef SYNTHESIS" 169 "`endif"
+coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 326-389 // 326 "`ifndef SYNTHESIS" 389 "`endif"
 coverage_off -file "*rtl/bhr_coef.sv" -lines 468-481 // 468 "`ifndef SYNTHESIS" 481 "`endif"
 coverage_off -file "*rtl/bhr_coef_live.sv" -lines 73-101 // 73 "`ifndef SYNTHESIS" 101 "`endif"
 coverage_off -file "*rtl/bhr_csr_counter.sv" -lines 79-107 // 79 "`ifndef SYNTHESIS" 107 "`endif"
@@ -29,8 +29,8 @@ coverage_off -file "*rtl/bhr_merge.sv" -lines 356-465 // 356 "`ifndef SYNTHESIS"
 // Elaboration checks
 // BHR_ASSERT_INIT is an initial block that stops the run when a parameter check fails. It
 // runs once at time 0 and is not logic.
-coverage_off -file "*rtl/bhr_bmu.sv" -lines 218-222 // 218 "`BHR_ASSERT_INIT(a_latency, GammaStage =" 222 "`BHR_ASSERT_INIT(a_gamma_width, COST_CAP"
-coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 408-416 // 408 "`BHR_ASSERT_INIT(a_cost_width, COST_CAP" 416 "`BHR_ASSERT_INIT(a_digits, NOISE_W % 2 ="
+coverage_off -file "*rtl/bhr_bmu.sv" -lines 213-217 // 213 "`BHR_ASSERT_INIT(a_latency, GammaStage =" 217 "`BHR_ASSERT_INIT(a_gamma_width, COST_CAP"
+coverage_off -file "*rtl/bhr_bmu_pattern.sv" -lines 392-402 // 392 "`BHR_ASSERT_INIT(a_cost_width, COST_CAP" 402 "`BHR_ASSERT_INIT(a_digits, NOISE_W % 2 ="
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 244-247 // 244 "`BHR_ASSERT_INIT(TableCostUnit_A, CONV_D" 247 "`BHR_ASSERT_INIT(TableLogWidth_A, CONV_L"
 coverage_off -file "*rtl/bhr_coef_init.sv" -lines 159-160 // 159 "`BHR_ASSERT_INIT(MeanFits_A, SumW + RLS_" 160 "`BHR_ASSERT_INIT(DrainFits_A, INIT_DRAIN"
 coverage_off -file "*rtl/bhr_csr.sv" -lines 488 // 488 "`BHR_ASSERT_INIT(SkipCountsFollow_A,"

@@ -35,7 +35,7 @@ module bhr_bmu
   localparam int unsigned PriorShiftedWidth = PriorProductWidth - SA_FRAC;
 
   localparam logic [PriorShiftedWidth-1:0] PriorCap = PriorShiftedWidth'(APRI_CAP);
-  localparam logic [GAMMA_W:0] CostCap = (GAMMA_W + 1)'(COST_CAP);
+  localparam logic [GAMMA_W:0] CostMax = (GAMMA_W + 1)'(COST_CAP + LTERM_MAX);
   localparam logic signed [GAMMA_W:0] ApriMax = (GAMMA_W + 1)'(APRI_CAP);
 
   // Step pipeline
@@ -69,8 +69,6 @@ module bhr_bmu
   logic [GAMMA_W-1:0] prior_zero_d, prior_zero_q;
   logic [GAMMA_W-1:0] prior_one_late_q;
   logic [GAMMA_W-1:0] prior_zero_late_q;
-  logic [GAMMA_W-1:0] capped_one_q;
-  logic [GAMMA_W-1:0] capped_zero_q;
   logic signed [GAMMA_W:0] apri_d, apri_q;
 
   // 3:2 compressor over whole rows
@@ -140,8 +138,6 @@ module bhr_bmu
     prior_zero_q      <= prior_zero_d;
     prior_one_late_q  <= prior_one_q;
     prior_zero_late_q <= prior_zero_q;
-    capped_one_q      <= GAMMA_W'(COST_CAP) + prior_one_q;
-    capped_zero_q     <= GAMMA_W'(COST_CAP) + prior_zero_q;
     apri_q            <= apri_d;
   end
 
@@ -197,16 +193,15 @@ module bhr_bmu
           .flat_i        (flat_q[CapStage]),
           .prior_i       (Newest ? prior_one_q : prior_zero_q),
           .prior_late_i  (Newest ? prior_one_late_q : prior_zero_late_q),
-          .capped_i      (Newest ? capped_one_q : capped_zero_q),
           .gamma_o       (gamma_o[p])
       );
 
-      // Keep the channel part within 0 to COST_CAP, and at 0 on flat steps
+      // Keep the channel part within 0 to C + L, and at 0 on flat steps
       `BHR_ASSERT(a_gamma_low,
                   settled |-> {1'b0, gamma_o[p]} >= (Newest ? apri_one_out : apri_zero_out))
       `BHR_ASSERT(
           a_gamma_high,
-          settled |-> {1'b0, gamma_o[p]} <= (Newest ? apri_one_out : apri_zero_out) + CostCap)
+          settled |-> {1'b0, gamma_o[p]} <= (Newest ? apri_one_out : apri_zero_out) + CostMax)
       `BHR_ASSERT(
           a_flat_equal,
           settled && flat_out_q |-> {1'b0, gamma_o[p]} == (Newest ? apri_one_out : apri_zero_out))
@@ -219,7 +214,7 @@ module bhr_bmu
   `BHR_ASSERT_INIT(a_prior_stage, PriorStage + 1 == CapStage)
   `BHR_ASSERT_INIT(a_prior_rows, PriorMagWidth + 1 == 6)
   `BHR_ASSERT_INIT(a_patterns, PATTERNS >= 1 && PATTERNS <= NPAT)
-  `BHR_ASSERT_INIT(a_gamma_width, COST_CAP + APRI_CAP < (1 << GAMMA_W))
+  `BHR_ASSERT_INIT(a_gamma_width, COST_CAP + LTERM_MAX + APRI_CAP < (1 << GAMMA_W))
   `BHR_ASSERT_KNOWN(a_parity_known, parity_i)
   `BHR_ASSERT(a_prior_one_sided, settled |-> prior_one_q == '0 || prior_zero_q == '0)
   `BHR_ASSERT(a_apri_cap, settled |-> apri_o <= ApriMax && apri_o >= -ApriMax)

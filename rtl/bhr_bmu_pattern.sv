@@ -22,7 +22,6 @@ module bhr_bmu_pattern
     input logic               flat_i,
     input logic [GAMMA_W-1:0] prior_i,
     input logic [GAMMA_W-1:0] prior_late_i,
-    input logic [GAMMA_W-1:0] capped_i,
 
     output logic [GAMMA_W-1:0] gamma_o
 );
@@ -39,7 +38,6 @@ module bhr_bmu_pattern
   localparam int unsigned LowWidth = 16;
   localparam int unsigned HighWidth = ScaledWidth - LowWidth;
   localparam int unsigned CostWidth = $clog2(COST_CAP + 1);
-  localparam int unsigned CostSumWidth = CostWidth + 1;
 
   // Largest noise magnitude that the sample and mean formats allow
   localparam longint NoiseBound = (longint'(1) << (SAMPLE_W - 1 + MEAN_FRAC)) +
@@ -78,7 +76,6 @@ module bhr_bmu_pattern
                                                          ErrorRound);
 
   localparam logic [ERR_MAG_W-1:0] MagnitudeMax = '1;
-  localparam logic [CostSumWidth-1:0] CostCap = CostSumWidth'(COST_CAP);
   localparam logic [ScaledWidth-1:0] ScaledMask = {ScaledWidth{1'b1}} << CostWidth;
 
   // One level of 3:2 compressors over every group of three rows
@@ -165,9 +162,7 @@ module bhr_bmu_pattern
 
   // Shift and cap
   logic shift_overflow;
-  logic [CostSumWidth-1:0] cost_sum;
-  logic [CostWidth-1:0] shifted_d, shifted_q;
-  logic capped_d, capped_q;
+  logic [CostWidth-1:0] quadratic_d, quadratic_q;
   logic [GAMMA_W-1:0] log_prior_d, log_prior_q;
 
   // Branch cost
@@ -290,27 +285,19 @@ module bhr_bmu_pattern
   assign scaled_high = scaled_high_sum_q + scaled_high_carry_q + HighWidth'(scaled_low_carry_q);
   assign scaled_d = {scaled_high, scaled_low_q};
 
-  // Shift, decide the cap, and add the log term to the a-priori term
+  // Shift and cap the quadratic term, and add the log term to the a-priori term
+  // C fills the low bits, so the term is capped exactly when a bit above them is set. A mask
+  // finds that bit, and the shifter only forms the low bits.
   always_comb begin
-    // Find the overflow with a mask, so that the shifter only has to form the low bits
     shift_overflow = |(scaled_q & (ScaledMask << shift_q));
-    shifted_d = CostWidth'(scaled_q >> shift_q);
-    cost_sum = CostSumWidth'(shifted_d) + CostSumWidth'(log_term_q);
-    capped_d = shift_overflow || (cost_sum > CostCap);
+    quadratic_d = CostWidth'(scaled_q >> shift_q) | {CostWidth{shift_overflow}};
     log_prior_d = GAMMA_W'(log_term_q) + prior_i;
   end
 
-  // Add the a-priori term, or take C + a, or a alone on flat steps
-  // min(C, x + l) + a equals C + a when x + l > C and x + (l + a) otherwise.
+  // Add the two parts, or take a alone on flat steps
   always_comb begin
-    open_sum = GAMMA_W'(shifted_q) + log_prior_q;
-    if (flat_i) begin
-      gamma_d = prior_late_i;
-    end else if (capped_q) begin
-      gamma_d = capped_i;
-    end else begin
-      gamma_d = open_sum;
-    end
+    open_sum = GAMMA_W'(quadratic_q) + log_prior_q;
+    gamma_d  = flat_i ? prior_late_i : open_sum;
   end
 
   // Pipeline registers
@@ -329,8 +316,7 @@ module bhr_bmu_pattern
     scaled_high_sum_q   <= scaled_high_sum_d;
     scaled_high_carry_q <= scaled_high_carry_d;
     scaled_q            <= scaled_d;
-    shifted_q           <= shifted_d;
-    capped_q            <= capped_d;
+    quadratic_q         <= quadratic_d;
     log_prior_q         <= log_prior_d;
     gamma_q             <= gamma_d;
   end
@@ -384,29 +370,29 @@ module bhr_bmu_pattern
               settled |-> longint'(square_sum_d) + longint'(square_carry_d) == square_reference)
   `BHR_ASSERT(a_scaled, settled |-> longint'(scaled_d) == square_reference_q * scale_reference_q)
 
-  // Reference of the last two stages: min(C, (s rm) >> rs + lterm), then zeroed or raised by a
-  logic [CostSumWidth:0] reference_sum;
-  logic [CostWidth-1:0] reference_cost_q;
-  logic [GAMMA_W-1:0] reference_gamma;
+  // Reference of the last two stages: min(C, (s rm) >> rs) + lterm, then zeroed or raised by a
+  longint reference_quadratic;
+  longint reference_cost_q;
+  longint reference_gamma;
 
-  assign reference_sum = shift_overflow ? (CostSumWidth + 1)'(CostCap) + 1'b1 :
-      (CostSumWidth + 1)'(shifted_d) + (CostSumWidth + 1)'(log_term_q);
+  assign reference_quadratic = longint'(scaled_q) >> shift_q;
 
   always_ff @(posedge clk_i) begin
-    reference_cost_q <= (reference_sum > (CostSumWidth + 1)'(CostCap)) ? CostWidth'(COST_CAP) :
-        CostWidth'(reference_sum);
+    reference_cost_q <= ((reference_quadratic > longint'(COST_CAP)) ? longint'(COST_CAP) :
+        reference_quadratic) + longint'(log_term_q);
   end
 
-  assign reference_gamma = (flat_i ? '0 : GAMMA_W'(reference_cost_q)) + prior_late_i;
+  assign reference_gamma = (flat_i ? 0 : reference_cost_q) + longint'(prior_late_i);
 
-  // Check the split of min and add against the reference
-  `BHR_ASSERT(a_gamma_reference, settled |-> gamma_d == reference_gamma)
-  `BHR_ASSERT(a_capped_sum, settled |-> capped_i == GAMMA_W'(COST_CAP) + prior_late_i)
+  // Check the split of cap and adds against the reference
+  `BHR_ASSERT(a_gamma_reference, settled |-> longint'(gamma_d) == reference_gamma)
 `endif
 
   // Check the narrowed widths
-  `BHR_ASSERT_INIT(a_cost_width, COST_CAP < (1 << CostWidth))
-  `BHR_ASSERT_INIT(a_log_width, (1 << LOG_W) - 1 <= COST_CAP)
+  `BHR_ASSERT_INIT(a_cost_width, COST_CAP == (1 << CostWidth) - 1)
+  `BHR_ASSERT_INIT(
+      a_log_width,
+      (1 << LOG_W) - 1 <= LTERM_MAX && COST_CAP + LTERM_MAX + APRI_CAP < (1 << GAMMA_W))
   `BHR_ASSERT_INIT(a_error_shift, ErrorShift >= 1 && ErrorShift < TAP_FRAC && ERR_FRAC >= MEAN_FRAC)
   `BHR_ASSERT_INIT(
       a_sum_width,
