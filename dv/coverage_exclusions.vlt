@@ -22,7 +22,7 @@ coverage_off -file "*rtl/bhr_csr_quality.sv" -lines 276-371 // 276 "`ifndef SYNT
 coverage_off -file "*rtl/bhr_csr_stats.sv" -lines 286-316 // 286 "`ifndef SYNTHESIS" 316 "`endif"
 coverage_off -file "*rtl/bhr_ingress.sv" -lines 141-227 // 141 "`ifndef SYNTHESIS" 227 "`endif"
 coverage_off -file "*rtl/bhr_lane.sv" -lines 165-178 // 165 "`ifndef SYNTHESIS" 178 "`endif"
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 174-209 // 174 "`ifndef SYNTHESIS" 209 "`endif"
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 176-211 // 176 "`ifndef SYNTHESIS" 211 "`endif"
 coverage_off -file "*rtl/bhr_lane_ctrl.sv" -lines 361-414 // 361 "`ifndef SYNTHESIS" 414 "`endif"
 coverage_off -file "*rtl/bhr_merge.sv" -lines 356-465 // 356 "`ifndef SYNTHESIS" 465 "`endif"
 
@@ -44,7 +44,7 @@ coverage_off -file "*rtl/bhr_ingress_reader.sv" -lines 37 // 37 "`BHR_ASSERT_INI
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 50-53 // 50 "`BHR_ASSERT_INIT(TwoSlotsInFlight_A, SLO" 53 "`BHR_ASSERT_INIT(FreeLimitReset_A, FreeL"
 coverage_off -file "*rtl/bhr_ingress_sched.sv" -lines 350 // 350 "`BHR_ASSERT_INIT(CreditLatency_A, CREDIT"
 coverage_off -file "*rtl/bhr_ingress_stream.sv" -lines 55-57 // 55 "`BHR_ASSERT_INIT(FetchAfterSlotStart_A," 57 "`BHR_ASSERT_INIT(FetchFitsSlot_A, FetchL"
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 161-163 // 161 "`BHR_ASSERT_INIT(SpreadFits_A, 4 * (Cost" 163 "`BHR_ASSERT_INIT(GammaFits_A, CostCap +"
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 163-165 // 163 "`BHR_ASSERT_INIT(SpreadFits_A, 4 * (Chan" 165 "`BHR_ASSERT_INIT(GammaFits_A, ChannelMa"
 coverage_off -file "*rtl/bhr_lane_ctrl.sv" -lines 339-341 // 339 "`BHR_ASSERT_INIT(LeadFits_A, REC_LAT >=" 341 "`BHR_ASSERT_INIT(ChainLag_A, CHAIN_LAG ="
 coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 338-342 // 338 "`BHR_ASSERT_INIT(SoDigits_A, Digits == 4" 342 "`BHR_ASSERT_INIT(MagLimit_A, ((APPMAG_MA"
 coverage_off -file "*rtl/bhr_merge.sv" -lines 343-354 // 343 "`BHR_ASSERT_INIT(OutDataWidth_A, $bits(b" 354 "`BHR_ASSERT_INIT(CreditSlack_A, CreditSl"
@@ -102,6 +102,6 @@ coverage_off -file "*rtl/bhr_coef_access.sv" -lines 75-84 // 75 "FLD_T1:  return
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 73-74 // 73 "if (scaled > MeanHigh) begin" 74 "return MeanHigh[MEAN_W-1:0];"
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 76-77 // 76 "if (scaled < MeanLow) begin" 77 "return MeanLow[MEAN_W-1:0];"
 coverage_off -file "*rtl/bhr_coef_conv.sv" -lines 86-87 // 86 "if (scaled > TapHigh) begin" 87 "return TapHigh[TAP_W-1:0];"
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 58-59 // 58 "if (BACKWARD) begin" 59 "return PAT_W'((state << 1) | bit_value);"
-coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 68-69 // 68 "if (BACKWARD) begin" 69 "return pattern[STATE_W-1:0];"
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 59-60 // 59 "if (BACKWARD) begin" 60 "return PAT_W'((state << 1) | bit_value);"
+coverage_off -file "*rtl/bhr_lane_acs.sv" -lines 69-70 // 69 "if (BACKWARD) begin" 70 "return pattern[STATE_W-1:0];"
 coverage_off -file "*rtl/bhr_lane_llr.sv" -lines 83-90 // 83 "if (a_b && a_c && a_d) begin" 90 "return c;"

@@ -12,6 +12,7 @@ module bhr_lane_acs
     parameter int unsigned MetricWidth = METRIC_W,
     parameter int unsigned GammaWidth = GAMMA_W,
     parameter int unsigned CostCap = COST_CAP,
+    parameter int unsigned LogMax = LTERM_MAX,
     parameter int unsigned ApriCap = APRI_CAP
 ) (
     input logic clk_i,
@@ -154,13 +155,14 @@ module bhr_lane_acs
   assign metric_o = metric_q;
 
   // Check the metric range covers the spread and every compare
-  // Forward metrics spread by up to 4(C + A), and the two candidates of a compare differ by up to
-  // 5C + A. Both must stay below half the modulo range.
+  // A channel cost reaches C + L, so forward metrics spread by up to 4(C + L + A), and the two
+  // candidates of a compare differ by up to 5(C + L) + A. Both must stay below half the range.
   localparam int MetricHalf = 1 << (MetricWidth - 1);
+  localparam int ChannelMax = CostCap + LogMax;
 
-  `BHR_ASSERT_INIT(SpreadFits_A, 4 * (CostCap + ApriCap) < MetricHalf)
-  `BHR_ASSERT_INIT(CompareFits_A, 5 * CostCap + ApriCap < MetricHalf)
-  `BHR_ASSERT_INIT(GammaFits_A, CostCap + ApriCap < (1 << GammaWidth))
+  `BHR_ASSERT_INIT(SpreadFits_A, 4 * (ChannelMax + ApriCap) < MetricHalf)
+  `BHR_ASSERT_INIT(CompareFits_A, 5 * ChannelMax + ApriCap < MetricHalf)
+  `BHR_ASSERT_INIT(GammaFits_A, ChannelMax + ApriCap < (1 << GammaWidth))
 
   // Check the start flags
   `BHR_ASSERT_KNOWN(StartKnown_A, start_i)
