@@ -7,9 +7,11 @@ package bhr_model_pkg;
   localparam int NSTATE = 16;
   localparam int WIN_BITS = 64;
   localparam int COST_D = 7;
-  localparam int COST_CAP = 2047;
+  localparam int COST_CAP = 4095;
+  localparam int LTERM_MAX = 1023;
+  localparam int COST_MAX = COST_CAP + LTERM_MAX;
   localparam int APRI_CAP = 2048;
-  localparam int METRIC_W = 15;
+  localparam int METRIC_W = 16;
   localparam int ERROR_MAX = 8191;
   localparam int LLR_MAX = 31;
   localparam int APPMAG_MAX = 63;
@@ -237,7 +239,7 @@ package bhr_model_pkg;
       coef.rm = recip(index);
       coef.rs = clamp(msb + 11 - COST_D, 0, 31);
       log_sum = longint'(ln_entry(index)) + longint'(msb - 8) * kln2() + 8;
-      coef.lterm = clamp(log_sum >>> 4, 0, 1023);
+      coef.lterm = clamp(log_sum >>> 4, 0, LTERM_MAX);
       return coef;
     endfunction
 
@@ -280,22 +282,31 @@ package bhr_model_pkg;
   // Metrics are plain integers: the specified modulo arithmetic is exact, so no wrap is modelled.
   class bhr_detector;
 
+    // Whitened error e of one pattern, before its magnitude is limited
+    static function longint whitened_error(det_coef_t coef, int y0, int y1, int y2, bit context1,
+                                           bit context2);
+      longint n0 = 4 * longint'(y0) - coef.m0;
+      longint n1 = context1 ? 4 * longint'(y1) - coef.m1 : 0;
+      longint n2 = context2 ? 4 * longint'(y2) - coef.m2 : 0;
+      longint prediction = longint'(coef.t1) * n1 + longint'(coef.t2) * n2;
+      return 8 * n0 - ((prediction + 64) >>> 7);
+    endfunction
+
+    // Quadratic term (s * rm) >> rs of one pattern, before the cap
+    static function longint quadratic_term(det_coef_t coef, int y0, int y1, int y2, bit context1,
+                                           bit context2);
+      longint error = whitened_error(coef, y0, y1, y2, context1, context2);
+      longint magnitude = (error < 0) ? -error : error;
+      if (magnitude > ERROR_MAX) magnitude = ERROR_MAX;
+      return (magnitude * magnitude * coef.rm) >> coef.rs;
+    endfunction
+
     // Channel cost of one pattern, before erasure and a-priori terms
     static function int channel_cost(det_coef_t coef, int y0, int y1, int y2, bit context1,
                                      bit context2);
-      longint n0 = 4 * y0 - coef.m0;
-      longint n1 = context1 ? longint'(4 * y1 - coef.m1) : 0;
-      longint n2 = context2 ? longint'(4 * y2 - coef.m2) : 0;
-      longint prediction = longint'(coef.t1) * n1 + longint'(coef.t2) * n2;
-      longint error = 8 * n0 - ((prediction + 64) >>> 7);
-      longint magnitude = (error < 0) ? -error : error;
-      longint square;
-      longint cost;
-      if (magnitude > ERROR_MAX) magnitude = ERROR_MAX;
-      square = magnitude * magnitude;
-      cost   = ((square * coef.rm) >> coef.rs) + coef.lterm;
-      if (cost > COST_CAP) cost = COST_CAP;
-      return int'(cost);
+      longint quadratic = quadratic_term(coef, y0, y1, y2, context1, context2);
+      if (quadratic > COST_CAP) quadratic = COST_CAP;
+      return int'(quadratic) + coef.lterm;
     endfunction
 
     // Capped a-priori magnitude

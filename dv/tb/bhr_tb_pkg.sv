@@ -2106,6 +2106,23 @@ package bhr_tb_pkg;
           bhr_pkg::SA_RESET != LLR_SCALE_RESET[11:0] || bhr_pkg::SO_RESET != LLR_SCALE_RESET[23:16]) begin
         env.scoreboard.error("a constant of the design's package differs from the specification");
       end
+
+      // Check the widths that the cost range sets
+      if ((1 << bhr_pkg::LOG_W) - 1 != LTERM_MAX ||
+          (1 << bhr_pkg::GAMMA_W) <= COST_MAX + APRI_CAP) begin
+        env.scoreboard.error($sformatf(
+                             "LOG_W %0d or GAMMA_W %0d does not fit lterm up to %0d and costs up to %0d",
+                             bhr_pkg::LOG_W,
+                             bhr_pkg::GAMMA_W,
+                             LTERM_MAX,
+                             COST_MAX + APRI_CAP
+                             ));
+      end
+      if (4 * (COST_MAX + APRI_CAP) >= (1 << (METRIC_W - 1)) ||
+          5 * COST_MAX + APRI_CAP >= (1 << (METRIC_W - 1))) begin
+        env.scoreboard.error($sformatf(
+                             "costs up to %0d do not fit %0d-bit metrics", COST_MAX, METRIC_W));
+      end
     endfunction
 
     task watchdog();

@@ -6,16 +6,29 @@ package bmu_tb_pkg;
   import bhr_model_pkg::bhr_snapshot;
   import bhr_model_pkg::bhr_detector;
   import bhr_model_pkg::gamma_vec_t;
+  import bhr_model_pkg::det_coef_t;
+  import bhr_model_pkg::COST_CAP;
+  import bhr_model_pkg::COST_MAX;
+  import bhr_model_pkg::LTERM_MAX;
+  import bhr_model_pkg::ERROR_MAX;
+  import bhr_model_pkg::APRI_CAP;
   import unit_tb_pkg::*;
 
   // Corners a branch metric record can reach
   typedef enum int {
     CORNER_SATURATED,
     CORNER_AT_LIMIT,
+    CORNER_SQUARE_BELOW_CAP,
+    CORNER_SQUARE_AT_CAP,
+    CORNER_SQUARE_ABOVE_CAP,
     CORNER_SQUARE_CAPPED,
-    CORNER_NEAR_CAP,
+    CORNER_CAPPED_LTERM_ZERO,
+    CORNER_CAPPED_LTERM_MAX,
+    CORNER_SUM_OVER_CAP,
     CORNER_COST_INNER,
+    CORNER_GAMMA_MAX,
     CORNER_FLAT,
+    CORNER_FLAT_CAPPED,
     CORNER_NO_CONTEXT,
     CORNER_CONTEXT1_ONLY,
     CORNER_APRI_MIN,
@@ -76,29 +89,37 @@ package bmu_tb_pkg;
                                 value.ctx2, value.flat, apri_value, entry.gamma);
       entry.apri = bhr_detector::apri_signed(apri_value, model.sa);
 
-      if (!value.flat) begin
-        for (int pattern = 0; pattern < NPAT; pattern++) begin
-          longint error = unit_math::prediction_error(
-              model.coef[pattern],
-              int'(value.y0),
-              int'(value.y1),
-              int'(value.y2),
-              value.ctx1,
-              value.ctx2
-          );
-          longint square = unit_math::scaled_square(model.coef[pattern], error);
-          longint magnitude = (error < 0) ? -error : error;
-          longint cost = square + model.coef[pattern].lterm;
-          if (magnitude > ErrorMagnitudeMax) entry.corner[CORNER_SATURATED] = 1;
-          if (magnitude == ErrorMagnitudeMax || magnitude == ErrorMagnitudeMax + 1) begin
-            entry.corner[CORNER_AT_LIMIT] = 1;
-          end
-          if (square > COST_CAP) entry.corner[CORNER_SQUARE_CAPPED] = 1;
-          if (cost >= COST_CAP - 1 && cost <= COST_CAP + 1) entry.corner[CORNER_NEAR_CAP] = 1;
-          if (magnitude > 0 && magnitude < ErrorMagnitudeMax && cost < COST_CAP) begin
-            entry.corner[CORNER_COST_INNER] = 1;
-          end
+      for (int pattern = 0; pattern < NPAT; pattern++) begin
+        det_coef_t coef = model.coef[pattern];
+        longint error = bhr_detector::whitened_error(
+            coef, int'(value.y0), int'(value.y1), int'(value.y2), value.ctx1, value.ctx2
+        );
+        longint quadratic = bhr_detector::quadratic_term(
+            coef, int'(value.y0), int'(value.y1), int'(value.y2), value.ctx1, value.ctx2
+        );
+        longint magnitude = (error < 0) ? -error : error;
+        bit capped = quadratic > COST_CAP;
+        if (value.flat) begin
+          if (capped && coef.lterm == LTERM_MAX) entry.corner[CORNER_FLAT_CAPPED] = 1;
+          continue;
         end
+
+        // Mark the error and cost corners of the pattern
+        if (magnitude > ERROR_MAX) entry.corner[CORNER_SATURATED] = 1;
+        if (magnitude == ERROR_MAX || magnitude == ERROR_MAX + 1) begin
+          entry.corner[CORNER_AT_LIMIT] = 1;
+        end
+        if (quadratic == COST_CAP - 1) entry.corner[CORNER_SQUARE_BELOW_CAP] = 1;
+        if (quadratic == COST_CAP) entry.corner[CORNER_SQUARE_AT_CAP] = 1;
+        if (quadratic == COST_CAP + 1) entry.corner[CORNER_SQUARE_ABOVE_CAP] = 1;
+        if (capped) entry.corner[CORNER_SQUARE_CAPPED] = 1;
+        if (capped && coef.lterm == 0) entry.corner[CORNER_CAPPED_LTERM_ZERO] = 1;
+        if (capped && coef.lterm == LTERM_MAX) entry.corner[CORNER_CAPPED_LTERM_MAX] = 1;
+        if (!capped && quadratic + coef.lterm > COST_CAP) entry.corner[CORNER_SUM_OVER_CAP] = 1;
+        if (magnitude > 0 && magnitude < ERROR_MAX && quadratic < COST_CAP) begin
+          entry.corner[CORNER_COST_INNER] = 1;
+        end
+        if (entry.gamma[pattern] == COST_MAX + APRI_CAP) entry.corner[CORNER_GAMMA_MAX] = 1;
       end
       entry.corner[CORNER_FLAT] = value.flat;
       entry.corner[CORNER_NO_CONTEXT] = !value.ctx1 && !value.ctx2;
@@ -149,9 +170,15 @@ package bmu_tb_pkg;
 
   covergroup bmu_cg with function sample (
       bit saturated,
+      bit square_near_cap,
+      bit square_at_cap,
       bit square_capped,
-      bit near_cap,
+      bit capped_lterm_zero,
+      bit capped_lterm_max,
+      bit sum_over_cap,
+      bit gamma_max,
       bit flat,
+      bit flat_capped,
       bit [1:0] context_flags,
       int apri_value,
       int sa,
@@ -159,9 +186,15 @@ package bmu_tb_pkg;
       bit other_changed
   );
     saturated_cp: coverpoint saturated;
+    square_near_cap_cp: coverpoint square_near_cap;
+    square_at_cap_cp: coverpoint square_at_cap;
     square_capped_cp: coverpoint square_capped;
-    near_cap_cp: coverpoint near_cap;
+    capped_lterm_zero_cp: coverpoint capped_lterm_zero;
+    capped_lterm_max_cp: coverpoint capped_lterm_max;
+    sum_over_cap_cp: coverpoint sum_over_cap;
+    gamma_max_cp: coverpoint gamma_max;
     flat_cp: coverpoint flat;
+    flat_capped_cp: coverpoint flat_capped;
     context_cp: coverpoint context_flags {
       bins none = {2'b00}; bins first_only = {2'b01}; bins both = {2'b11};
     }
@@ -268,10 +301,14 @@ package bmu_tb_pkg;
         if (entry.corner[corner]) corner_hits[corner]++;
       end
       context_flags = {entry.rec.ctx2, entry.rec.ctx1};
-      coverage.sample(entry.corner[CORNER_SATURATED], entry.corner[CORNER_SQUARE_CAPPED],
-                      entry.corner[CORNER_NEAR_CAP], entry.rec.flat, context_flags,
-                      int'(entry.rec.apri), entry.sa, entry.corner[CORNER_PARITY_SWITCH],
-                      other_changed);
+      coverage.sample(
+          entry.corner[CORNER_SATURATED],
+          entry.corner[CORNER_SQUARE_BELOW_CAP] || entry.corner[CORNER_SQUARE_ABOVE_CAP],
+          entry.corner[CORNER_SQUARE_AT_CAP], entry.corner[CORNER_SQUARE_CAPPED],
+          entry.corner[CORNER_CAPPED_LTERM_ZERO], entry.corner[CORNER_CAPPED_LTERM_MAX],
+          entry.corner[CORNER_SUM_OVER_CAP], entry.corner[CORNER_GAMMA_MAX], entry.rec.flat,
+          entry.corner[CORNER_FLAT_CAPPED], context_flags, int'(entry.rec.apri), entry.sa,
+          entry.corner[CORNER_PARITY_SWITCH], other_changed);
     endfunction
 
     // Run one cycle: check, apply snapshot changes, drive a record
@@ -457,19 +494,46 @@ package bmu_tb_pkg;
       repeat (100) step(limit_record(rng.range(0, 1)), rng.range(0, 1));
     endtask
 
-    // Scaled square above the cap: small shifts
+    // Quadratic terms at, around and past the cap, on one record with either lterm extreme
+    // Kind 4 sets an lterm that lifts an uncapped quadratic term past the cap.
     task cap_corner();
       bhr_snap_t capped[2];
+      bhr_rec_t value = random_record(0, 30);
+      value.y0 = SAMPLE_W'(rng.range(-64, 63));
       for (int copy = 0; copy < 2; copy++) begin
         capped[copy] = rng.snapshot();
+        if (rng.chance(50)) capped[copy].ctl.sa = SA_W'(SaMax);
         for (int pattern = 0; pattern < NPAT; pattern++) begin
-          capped[copy].det[pattern].rs = RS_W'(rng.range(0, 12));
-          capped[copy].det[pattern].t1 = TAP_W'(rng.range(-64, 64));
-          capped[copy].det[pattern].t2 = TAP_W'(rng.range(-64, 64));
+          longint quadratic;
+          int lterm = rng.pick('{0, LTERM_MAX, rng.range(0, LTERM_MAX)});
+          case (rng.range(
+              0, 7
+          ))
+            0: quadratic = COST_CAP - 1;
+            1: quadratic = COST_CAP;
+            2: quadratic = COST_CAP + 1;
+            3: quadratic = COST_CAP + rng.range(2, 3 * COST_CAP);
+            4: begin
+              quadratic = COST_CAP - rng.range(0, LTERM_MAX - 1);
+              lterm = rng.range(COST_CAP - int'(quadratic) + 1, LTERM_MAX);
+            end
+            5: quadratic = rng.range(1, COST_CAP - 2);
+            6: quadratic = rng.range(COST_CAP - LTERM_MAX, COST_CAP + LTERM_MAX);
+            default: quadratic = COST_CAP + rng.range(2, 16);
+          endcase
+          capped[copy].det[pattern] = rng.quadratic_coef(value, quadratic, lterm);
         end
       end
       load_snapshots(capped[0], capped[1]);
-      run_mixed(150, 5, 10);
+      repeat (60) begin
+        bhr_rec_t repeated = value;
+        repeated.flat  = rng.chance(20);
+        repeated.apri  = LLR_W'(random_apri());
+        repeated.erase = rng.range(0, 1);
+        repeated.known = rng.range(0, 1);
+        repeated.gap   = DIST_W'(rng.range(0, DIST_SAT));
+        step(repeated, rng.range(0, 1));
+      end
     endtask
 
     // A-priori extremes under one scale
@@ -492,8 +556,8 @@ package bmu_tb_pkg;
       repeat (8) saturation_corner();
       $display("corner: error at the limit");
       repeat (8) limit_corner();
-      $display("corner: cost cap");
-      repeat (8) cap_corner();
+      $display("corner: quadratic term at the cap");
+      repeat (12) cap_corner();
       $display("corner: flat steps");
       load_snapshots(rng.snapshot(), rng.snapshot());
       run_mixed(400, 60, 10);

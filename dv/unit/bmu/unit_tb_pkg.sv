@@ -6,6 +6,7 @@ package unit_tb_pkg;
   import bhr_model_pkg::bhr_snapshot;
   import bhr_model_pkg::bhr_conversion;
   import bhr_model_pkg::det_coef_t;
+  import bhr_model_pkg::bhr_detector;
 
   localparam int ErrorMagnitudeMax = (1 << ERR_MAG_W) - 1;
   localparam int NoiseScale = 1 << (ERR_FRAC - MEAN_FRAC);
@@ -202,23 +203,79 @@ package unit_tb_pkg;
       $fatal(1, "no coefficients place the error at %0d", error);
       return value;
     endfunction
+
+    // Coefficients whose quadratic term for one record is a chosen value
+    // A draw picks rm, rs and the error magnitude that gives the value. Tap 1 is then stepped until
+    // mean 0 can place that error, because mean 0 moves the error in steps of NoiseScale. The model
+    // computes every candidate, and a draw that misses is drawn again.
+    function bhr_det_t quadratic_coef(bhr_rec_t record, longint quadratic, int lterm);
+      for (int attempt = 0; attempt < 20000; attempt++) begin
+        bhr_det_t value = coef();
+        int rs = range(0, 24);
+        int rm = range(RmMin, RmMax);
+        longint scaled = quadratic << rs;
+        longint magnitude = longint'($floor($sqrt(real'(scaled) / real'(rm))));
+        longint error;
+        if ((magnitude * magnitude * rm) >> rs != quadratic) magnitude++;
+        if ((magnitude * magnitude * rm) >> rs != quadratic) continue;
+        if (magnitude < 1 || magnitude > bhr_model_pkg::ERROR_MAX) continue;
+        error = chance(50) ? -magnitude : magnitude;
+        value.rm = RM_W'(rm);
+        value.rs = RS_W'(rs);
+        value.lterm = LOG_W'(lterm);
+        value.t1 = TAP_W'(range(-256, 256));
+        value.t2 = TAP_W'(range(-256, 256));
+        for (int tweak = 0; tweak < 64; tweak++) begin
+          int y0 = int'(record.y0);
+          int y1 = int'(record.y1);
+          int y2 = int'(record.y2);
+          det_coef_t trial;
+          longint unmeaned;
+          longint mean_value;
+          value.m0 = '0;
+          trial = unit_math::model_coef(value);
+          unmeaned = bhr_detector::whitened_error(trial, y0, y1, y2, record.ctx1, record.ctx2);
+          mean_value = (unmeaned - error) / NoiseScale;
+          if ((unmeaned - error) % NoiseScale == 0 && mean_value >= MeanMin &&
+              mean_value <= MeanMax) begin
+            value.m0 = MEAN_W'(mean_value);
+            trial = unit_math::model_coef(value);
+            if (bhr_detector::quadratic_term(
+                    trial, y0, y1, y2, record.ctx1, record.ctx2
+                ) == quadratic) begin
+              return value;
+            end
+          end
+          value.t1 = TAP_W'(int'($signed(value.t1)) + 1);
+        end
+      end
+      $fatal(1, "no coefficients give a quadratic term of %0d", quadratic);
+      return coef();
+    endfunction
   endclass
 
   // Arithmetic shared by the testbenches
   class unit_math;
 
+    // Model view of port coefficients
+    static function det_coef_t model_coef(bhr_det_t value);
+      det_coef_t coef;
+      coef.m0 = int'($signed(value.m0));
+      coef.m1 = int'($signed(value.m1));
+      coef.m2 = int'($signed(value.m2));
+      coef.t1 = int'($signed(value.t1));
+      coef.t2 = int'($signed(value.t2));
+      coef.rm = int'(value.rm);
+      coef.rs = int'(value.rs);
+      coef.lterm = int'(value.lterm);
+      return coef;
+    endfunction
+
     // Model view of a port snapshot
     static function bhr_snapshot model_snapshot(bhr_snap_t snap);
       bhr_snapshot model = new();
       for (int pattern = 0; pattern < NPAT; pattern++) begin
-        model.coef[pattern].m0 = int'($signed(snap.det[pattern].m0));
-        model.coef[pattern].m1 = int'($signed(snap.det[pattern].m1));
-        model.coef[pattern].m2 = int'($signed(snap.det[pattern].m2));
-        model.coef[pattern].t1 = int'($signed(snap.det[pattern].t1));
-        model.coef[pattern].t2 = int'($signed(snap.det[pattern].t2));
-        model.coef[pattern].rm = int'(snap.det[pattern].rm);
-        model.coef[pattern].rs = int'(snap.det[pattern].rs);
-        model.coef[pattern].lterm = int'(snap.det[pattern].lterm);
+        model.coef[pattern] = model_coef(snap.det[pattern]);
       end
       model.sa = int'(snap.ctl.sa);
       model.so = int'(snap.ctl.so);
@@ -235,22 +292,6 @@ package unit_tb_pkg;
       return level;
     endfunction
 
-    // Prediction error of one pattern, before its magnitude is limited
-    static function longint prediction_error(det_coef_t coef, int y0, int y1, int y2, bit context1,
-                                             bit context2);
-      longint n0 = 4 * longint'(y0) - coef.m0;
-      longint n1 = context1 ? 4 * longint'(y1) - coef.m1 : 0;
-      longint n2 = context2 ? 4 * longint'(y2) - coef.m2 : 0;
-      longint prediction = longint'(coef.t1) * n1 + longint'(coef.t2) * n2;
-      return NoiseScale * n0 - ((prediction + (1 << (PredictionShift - 1))) >>> PredictionShift);
-    endfunction
-
-    // Scaled square (s * rm) >> rs of one pattern
-    static function longint scaled_square(det_coef_t coef, longint error);
-      longint magnitude = (error < 0) ? -error : error;
-      if (magnitude > ErrorMagnitudeMax) magnitude = ErrorMagnitudeMax;
-      return (magnitude * magnitude * coef.rm) >> coef.rs;
-    endfunction
   endclass
 
 endpackage

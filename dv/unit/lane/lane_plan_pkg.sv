@@ -8,6 +8,8 @@ package lane_plan_pkg;
   import bhr_model_pkg::bhr_detect_result;
   import bhr_model_pkg::metric_vec_t;
   import bhr_model_pkg::gamma_vec_t;
+  import bhr_model_pkg::COST_MAX;
+  import bhr_model_pkg::APRI_CAP;
   import unit_tb_pkg::*;
 
   localparam int WindowBits = int'(WIN_BITS);
@@ -102,6 +104,9 @@ package lane_plan_pkg;
     int peak;
     int spread;
 
+    // Steps with a branch cost at its maximum, C + L + A
+    bit gamma_max[];
+
     // Expected per bit, padding included
     int app[];
     int ext[];
@@ -172,6 +177,12 @@ package lane_plan_pkg;
         bhr_detector::step_gammas(model, y[bit_index], y1, y2, in_sector && bit_index >= 1,
                                   in_sector && bit_index >= 2, flat_at(bit_index), lambda,
                                   gamma[bit_index]);
+      end
+      gamma_max = new[steps];
+      for (int bit_index = 0; bit_index < steps; bit_index++) begin
+        foreach (gamma[bit_index][pattern]) begin
+          if (gamma[bit_index][pattern] == COST_MAX + APRI_CAP) gamma_max[bit_index] = 1;
+        end
       end
 
       app = new[steps];

@@ -5,6 +5,7 @@ package lane_tb_pkg;
   import bhr_pkg::*;
   import unit_tb_pkg::*;
   import lane_plan_pkg::*;
+  import bhr_model_pkg::METRIC_W;
 
   // Corners a lane run can reach
   typedef enum int {
@@ -25,6 +26,8 @@ package lane_tb_pkg;
     CORNER_PARITY_SWITCH,
     CORNER_RESET_IN_FLIGHT,
     CORNER_METRIC_WRAP,
+    CORNER_WIDE_SPREAD,
+    CORNER_GAMMA_MAX,
     CORNER_IDLE_START,
     CORNER_COUNT
   } lane_corner_e;
@@ -226,6 +229,10 @@ package lane_tb_pkg;
       if (value.b_valid && plan.sectors[entry.stream_sector[STR_B]].peak >= (1 << METRIC_W)) begin
         corner_hits[CORNER_METRIC_WRAP]++;
       end
+      if (value.b_valid &&
+          plan.sectors[entry.stream_sector[STR_B]].spread >= (1 << (METRIC_W - 2))) begin
+        corner_hits[CORNER_WIDE_SPREAD]++;
+      end
       if (short_last) corner_hits[CORNER_SHORT_LAST]++;
 
       // Jobs of one slot share a sector, so the parity changes only from one slot to the next
@@ -337,6 +344,7 @@ package lane_tb_pkg;
         int ext_value = int'($signed(item.llr.ext));
         if (apri_value == ApriMin) corner_hits[CORNER_APRI_MIN]++;
         if (apri_value == ApriMax) corner_hits[CORNER_APRI_MAX]++;
+        if (sector.gamma_max[item.bit_index]) corner_hits[CORNER_GAMMA_MAX]++;
         if (flat && (item.idx == 0 || item.idx == WIN_BITS - 1)) begin
           corner_hits[CORNER_FLAT_AT_EDGE]++;
         end
@@ -425,6 +433,7 @@ package lane_tb_pkg;
 
     // Plan the runs and check each windowed prediction against the model's sector detection
     function void build_plans();
+      int widest = 0;
       for (int index = 0; index <= profile.resets; index++) begin
         lane_plan next = new(profile, lane, rng);
         int model_differences = 0;
@@ -433,6 +442,7 @@ package lane_tb_pkg;
           model_differences += next.sectors[sector].cross_check();
 
           // The specification's metric width holds every spread that its caps allow
+          if (next.sectors[sector].spread > widest) widest = next.sectors[sector].spread;
           if (next.sectors[sector].spread >= (1 << (METRIC_W - 1))) begin
             errors++;
             $display("sector %0d: metric spread %0d does not fit %0d bits", sector,
@@ -449,6 +459,7 @@ package lane_tb_pkg;
         end
         plans.push_back(next);
       end
+      $display("widest metric spread %0d, limit %0d", widest, 1 << (METRIC_W - 1));
     endfunction
 
     // Take the next run and start it from position 0
@@ -535,6 +546,8 @@ package lane_tb_pkg;
       require(CORNER_SNAPSHOT_CHANGE_0);
       require(CORNER_SNAPSHOT_CHANGE_1);
       require(CORNER_METRIC_WRAP);
+      require(CORNER_WIDE_SPREAD);
+      require(CORNER_GAMMA_MAX);
       if (profile.resets > 0) require(CORNER_RESET_IN_FLIGHT);
       if (profile.idle_start_period > 0) require(CORNER_IDLE_START);
       if (profile_name != "back_to_back") begin
