@@ -69,6 +69,8 @@ A snapshot copy is changed only after it has gone unused for ``BMU_LAT`` + 1 cyc
 
 Coefficients are drawn over their whole ranges: means often at the rails, taps near plus or minus one and at the rails, ``rm`` from 128 to 255, ``rs`` from 0 to 31, ``lterm`` from 0 to 1023 and ``SA`` over its full width. The erase, known and gap fields of each record are random, because the unit must ignore them.
 
+The cost corners are judged on the model's own whitened error and quadratic term (s * rm) >> rs, before the cap C = ``COST_CAP``. L is the largest ``lterm`` (1023) and A is ``APRI_CAP``. For the cap phase of ``bmu_corners``, the testbench fixes one record and builds both snapshot copies for it, so that each pattern puts its quadratic term at C - 1, C, C + 1, above C, below C, or just under C with an ``lterm`` that lifts the sum past C. Each pattern takes an ``lterm`` of 0, L or a random value. The record is then repeated with random a-priori values, parities and flat flags.
+
 .. list-table:: BMU corners
    :header-rows: 1
    :widths: 32 68
@@ -79,12 +81,22 @@ Coefficients are drawn over their whole ranges: means often at the rails, taps n
      - The whitened error of some pattern exceeds its limit
    * - ``CORNER_AT_LIMIT``
      - The error magnitude of some pattern equals the limit or the limit plus one
-   * - ``CORNER_SQUARE_CAPPED``, ``CORNER_NEAR_CAP``
-     - The scaled square alone exceeds ``COST_CAP``, or the cost before the cap is within one of it
+   * - ``CORNER_SQUARE_BELOW_CAP``, ``CORNER_SQUARE_AT_CAP``, ``CORNER_SQUARE_ABOVE_CAP``
+     - The quadratic term of some pattern is C - 1, C or C + 1
+   * - ``CORNER_SQUARE_CAPPED``
+     - The quadratic term of some pattern exceeds C
+   * - ``CORNER_CAPPED_LTERM_ZERO``, ``CORNER_CAPPED_LTERM_MAX``
+     - A pattern whose quadratic term exceeds C has an ``lterm`` of 0 (cost C) or of L (cost C + L)
+   * - ``CORNER_SUM_OVER_CAP``
+     - A pattern whose quadratic term is at most C has a quadratic term plus ``lterm`` above C, where a cap on the sum would give a lower cost
    * - ``CORNER_COST_INNER``
-     - Some pattern has a non-zero error below the limit and a cost below the cap
-   * - ``CORNER_FLAT``, ``CORNER_NO_CONTEXT``, ``CORNER_CONTEXT1_ONLY``
-     - Flat step, both context flags low, only ``ctx1`` high
+     - Some pattern has a non-zero error below the limit and a quadratic term below C
+   * - ``CORNER_GAMMA_MAX``
+     - Some pattern has a branch cost of C + L + A, the largest that the unit puts out
+   * - ``CORNER_FLAT``, ``CORNER_FLAT_CAPPED``
+     - Flat step, and a flat step on which some pattern would otherwise cost C + L
+   * - ``CORNER_NO_CONTEXT``, ``CORNER_CONTEXT1_ONLY``
+     - Both context flags low, only ``ctx1`` high
    * - ``CORNER_APRI_MIN``, ``CORNER_APRI_ZERO``, ``CORNER_APRI_MAX``, ``CORNER_APRI_CAPPED``
      - Lambda of -32, 0 or +31, and an a-priori term at ``APRI_CAP``
    * - ``CORNER_SA_ZERO``, ``CORNER_SA_MAX``
@@ -103,7 +115,7 @@ For a slot started in cycle T, the record of step c of each valid job is present
 
 A sector's snapshot is held from a random cycle before the first slot that runs one of its jobs, at the latest that slot's start, until cycle T + ``SLOT_SPAN`` - 1 of the last such slot, or until a random later cycle. Between two sectors of one parity the copy holds random values that change every four cycles.
 
-Expected values are computed per sector when the run is planned. The testbench runs the windowed recursions of *Interface specification* with the model's ``step_gammas``, ``forward_step``, ``backward_step``, ``app_of``, ``llr_of`` and ``app_magnitude_of``, padding steps included, and checks every sector bit against the model's own ``detect``. The padding bits of a short last window are expected to follow the same formulas. The plan also fails when the metrics of one step spread over 2^(``METRIC_W`` - 1) or more, because the modulo arithmetic of the specification would then no longer be exact.
+Expected values are computed per sector when the run is planned. The testbench runs the windowed recursions of *Interface specification* with the model's ``step_gammas``, ``forward_step``, ``backward_step``, ``app_of``, ``llr_of`` and ``app_magnitude_of``, padding steps included, and checks every sector bit against the model's own ``detect``. The padding bits of a short last window are expected to follow the same formulas. The plan also fails when the metrics of one step spread over 2^(``METRIC_W`` - 1) or more, because the modulo arithmetic of the specification would then no longer be exact. The widest spread of the plan is printed before the run starts.
 
 .. list-table:: Lane checks
    :header-rows: 1
@@ -148,6 +160,10 @@ Expected values are computed per sector when the run is planned. The testbench r
      - A reset while LLRs are outstanding (``lane_reset`` only)
    * - ``CORNER_METRIC_WRAP``
      - A B job over a sector whose metrics exceed 2^``METRIC_W``, so that the unit's metrics wrap
+   * - ``CORNER_WIDE_SPREAD``
+     - A B job over a sector whose metrics of one step spread over 2^(``METRIC_W`` - 2) or more, which metrics one bit narrower could not hold
+   * - ``CORNER_GAMMA_MAX``
+     - A checked bit whose step has a branch cost of C + L + A
    * - ``CORNER_IDLE_START``
      - The first slot of a run starts ``SLOT_SPAN`` cycles or more after reset (``lane_random``, ``lane_random_odd`` and ``lane_reset`` only)
 

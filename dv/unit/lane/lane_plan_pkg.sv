@@ -180,7 +180,7 @@ package lane_plan_pkg;
       end
       gamma_max = new[steps];
       for (int bit_index = 0; bit_index < steps; bit_index++) begin
-        foreach (gamma[bit_index][pattern]) begin
+        for (int pattern = 0; pattern < NPAT; pattern++) begin
           if (gamma[bit_index][pattern] == COST_MAX + APRI_CAP) gamma_max[bit_index] = 1;
         end
       end
