@@ -99,13 +99,13 @@ A coefficient is taken from ``snap_i`` into a register of its pattern unit one s
      -
      - Add the pair, shift by four, cap at ``APRI_CAP``, steer to one half
    * - 8
-     - Shift by rs, decide the cap, and form l + a from lterm and the a-priori term
-     - 11, 1 and 12
+     - Shift by rs and cap at C, and form l + a from lterm and the a-priori term
+     - 12 and 13
      -
-     - C + a for each half
+     - a for each half, delayed
    * - 9
-     - gamma = a on flat steps, else C + a when capped, else shifted + (l + a)
-     - 12 (``gamma_o``)
+     - gamma = a on flat steps, else min(C, x) + (l + a)
+     - 13 (``gamma_o``)
      -
      - ``apri_o``
 
@@ -120,10 +120,10 @@ The widths follow the true operand ranges rather than the full products of the p
 * Stage 2 sums X = 1024 n0 + t1 (-n1) + t2 (-n2) + 63. Because 1024 n0 is a multiple of 128, X >>> 7 equals 8 n0 - ((q + 64) >>> 7), which is the error e of the specification. \|X\| is at most 7,859,263, so X fits 24 bits and e fits 17 bits.
 * Each tap product has six radix-4 Booth rows of 13 bits, one for every digit of the negated noise. A negative digit inverts its row, and the missing +1 is a bit of the next row (of a row of its own for the last digit). The top bit of every row is inverted, as is the sign bit of the row of n0, and the constants that this leaves form one constant row together with the 63. The 16 rows take six levels of compressors.
 * When e is negative its complement m is \|e\| - 1, and m equals e otherwise. E saturates at 8191 when m reaches 8191 for a negative e, or when e exceeds 8191. The square is formed from the low 13 bits of m, forced to all ones on saturation. It uses every cross product once, doubled, which gives 13 rows, and a 14th row of 2m + 1 completes (m + 1) squared when e is negative and not saturated. No increment or negation follows a carry chain.
-* s x rm has eight rows of s and fits 34 bits. Every row is positive, so the pair adds up to the product without a lost carry. After the shift by rs, any bit at or above bit 11 means the cost is capped, because C is 2047. The cap is found by masking s x rm above bit 11 + rs, so the shifter only forms the low 11 bits.
+* s x rm has eight rows of s and fits 34 bits. Every row is positive, so the pair adds up to the product without a lost carry. C is 4095 (2^12 - 1), so after the shift by rs the quadratic term is capped exactly when a bit at or above bit 12 is set. That bit is found by masking s x rm above bit 12 + rs, the shifter only forms the low 12 bits, and the capped term is those bits ORed with the mask result.
 * The a-priori product uses the complement of a negative lambda in the same way, with a sixth row of SA. \|lambda\| x SA is at most 32 x 4095 and fits 17 bits before the shift by four.
 
-The last two stages split min(C, x + l) + a, where x is the shifted product, l is lterm and a the a-priori term of the pattern's half. The sum is C + a when x + l > C and x + (l + a) otherwise. Stage 8 decides the cap from x and l and forms l + a, the shared part forms C + a, and stage 9 only adds and selects. On flat steps the result is a, so the channel cost is 0 and the a-priori term still applies. The term goes to the patterns with p[0] = 1 when lambda > 0 and to those with p[0] = 0 when lambda < 0, and ``apri_o`` carries the same value with the sign of lambda.
+The last two stages form min(C, x) + l + a, where x is the shifted product, l is lterm and a the a-priori term of the pattern's half. Stage 8 caps x and forms l + a beside it, and stage 9 adds the two parts in one 13-bit add and selects. The channel cost min(C, x) + l lies in 0 to C + L, where L = 1023 (``LTERM_MAX``) is the largest lterm, so gamma lies in 0 to C + L + A = 7166. On flat steps the result is a, so the channel cost is 0 and the a-priori term still applies. The term goes to the patterns with p[0] = 1 when lambda > 0 and to those with p[0] = 0 when lambda < 0, and ``apri_o`` carries the same value with the sign of lambda.
 
 Reset
 -----
@@ -142,7 +142,7 @@ Assertions
    * - ``a_parity_known``
      - ``parity_i`` is never X or Z outside reset
    * - ``a_gamma_low``, ``a_gamma_high``
-     - Every built pattern's cost minus its share of ``apri_o`` lies in 0 to ``COST_CAP``
+     - Every built pattern's cost minus its share of ``apri_o`` lies in 0 to ``COST_CAP`` + ``LTERM_MAX``
    * - ``a_flat_equal``
      - On a flat step, every built pattern's cost equals its share of ``apri_o``
    * - ``a_apri_cap``
@@ -156,11 +156,9 @@ Assertions
    * - ``a_scaled``
      - The sum that enters stage 7 equals the square of stage 5 times its rm
    * - ``a_gamma_reference``
-     - Stage 9 of every pattern equals a reference that forms min(C, x + l) in stage 8 and adds a, or 0 on flat steps, in stage 9
-   * - ``a_capped_sum``
-     - The shared C + a matches the a-priori term it goes with
+     - Stage 9 of every pattern equals a reference that forms min(C, x) + l from the full shifted product in stage 8 and adds a, or 0 on flat steps, in stage 9
    * - ``a_latency``, ``a_prior_stage``, ``a_prior_rows``, ``a_patterns``, ``a_gamma_width``, ``a_cost_width``, ``a_log_width``, ``a_error_shift``, ``a_sum_width``, ``a_noise_width``, ``a_tree_rows``, ``a_digits``
-     - Elaboration checks of the stage count against ``BMU_LAT``, of ``PATTERNS``, of the cost widths, of the error fraction and sum width, and of the rows of the compressor trees
+     - Elaboration checks of the stage count against ``BMU_LAT``, of ``PATTERNS``, of the cost widths (C fills its 12 bits, L covers the lterm field, and C + L + A fits ``GAMMA_W``), of the error fraction and sum width, and of the rows of the compressor trees
 
 Timing and size
 ---------------
@@ -173,14 +171,14 @@ The unit takes one record every cycle and has a fixed latency of 9 cycles. The t
    * - Figure
      - Value
    * - Cells
-     - 39,580, of which about 2,430 in each pattern unit and 760 in the shared part
-   * - Worst setup slack, timing report
-     - +224.8 ps (stage 6, the rows of s x rm and the low half of their sum)
+     - 39,414, of which about 2,420 in each pattern unit and 690 in the shared part
+   * - Worst setup slack, timing report, after 25 ps of clock uncertainty
+     - +200.1 ps (stage 6, the rows of s x rm and the low half of their sum)
    * - Worst setup slack of every other stage
-     - at least +227 ps
+     - at least +215.8 ps (stage 4), and above +385 ps in stages 8 and 9
    * - Cells of the eight instances in the full design (``make synth``)
      - 621,644
    * - Worst setup slack in the full design (``make synth``)
      - +97.4 ps (stage 4, the magnitude and the rows of its square)
 
-Each stage keeps over 200 ps of the period in the unit alone, because the full design times longer wires and its figures move by 100 ps or more between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.
+The two figures of the full design are from a build with 15-bit metrics and the cap on the whole channel cost, and were not measured again. Each stage keeps at least 200 ps of the period in the unit alone, because the full design times longer wires and its figures move by 100 ps or more between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.

@@ -3,7 +3,7 @@ bhr_lane
 
 A lane runs one slot at a time. A slot holds four jobs of 64 trellis steps each: the forward acquisition FA, the forward recursion F, the backward acquisition BA and the backward recursion B. Every job has its own branch metric unit and its own recursion engine, and each advances one radix-2 step per cycle. FA and BA step together, and F and B step together one cycle later. F writes the forward metrics of its window into the alpha buffer. B reads them back in reverse order and hands alpha, beta and the branch costs of every bit to the LLR former, which returns one ``bhr_llr_t`` per cycle, bit 63 first. The block has two lanes, and the ingress gives them alternate positions.
 
-The unit is ``bhr_lane`` with three submodules besides its BMUs, and ``bhr_lane`` itself only connects them. ``bhr_lane_ctrl`` holds the step control (the slot timetable, the BMU parities, the delayed F and B records and the step counters of the engines) and the alpha buffer. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (240 bits), which the wrapper places as four register-file macros. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
+The unit is ``bhr_lane`` with three submodules besides its BMUs, and ``bhr_lane`` itself only connects them. ``bhr_lane_ctrl`` holds the step control (the slot timetable, the BMU parities, the delayed F and B records and the step counters of the engines) and the alpha buffer. ``bhr_lane_acs`` is one recursion engine and is instantiated four times. ``bhr_lane_llr`` is the LLR former. The alpha buffer is a ``bhr_ram_1r1w`` of 64 words of 16 metrics (256 bits), which the wrapper places as four register-file macros of 64 bits each. The four ``bhr_bmu`` instances are built with all 32 patterns. The file list is ``rtl/bhr_lane.f``.
 
 Interface
 ---------
@@ -66,7 +66,7 @@ The descriptor comes exactly one cycle before index 63 of its window. At back-to
 Recursion engines
 -----------------
 
-An engine first registers the 32 branch costs from its BMU together with the 16 differences of the two costs that enter each state. For the forward direction these are gamma({1, s}) - gamma({0, s}), and for the backward direction gamma({s, 1}) - gamma({s, 0}). In the step cycle each state forms both sums (metric plus cost) and, in parallel, the decision sum (metric one minus metric zero plus the cost difference). The sign bit of the decision sum, taken modulo 2^15, selects the smaller candidate, and a tie takes the candidate whose new bit is 0. The loop is therefore one three-input add, one select and the start and hold multiplexers.
+An engine first registers the 32 branch costs from its BMU together with the 16 differences of the two costs that enter each state. For the forward direction these are gamma({1, s}) - gamma({0, s}), and for the backward direction gamma({s, 1}) - gamma({s, 0}). In the step cycle each state forms both sums (metric plus cost) and, in parallel, the decision sum (metric one minus metric zero plus the cost difference). The sign bit of the decision sum, taken modulo 2^16, selects the smaller candidate, and a tie takes the candidate whose new bit is 0. The loop is therefore one three-input add, one select and the start and hold multiplexers.
 
 At step 0 an engine steps from the start metrics given below instead of its register. FA and BA start from equal metrics, where the step reduces to the cheaper of the two branch costs into each state. F and B are chained engines with a start register of their own. In the cycle of step 0 of FA and BA, which is the last cycle in which the acquisitions still hold their end states, each chained engine copies the end state of its acquisition, or zero, into that register, and its step 0 follows one cycle later from the copy. The copy is the only point where an engine reads another, and it is a plain register transfer, so every path that ends in a metric register runs through that engine's own ACS and its start select alone. Each engine has its own registered step-0 flag, so the flag that drives the start select of one engine has 256 loads rather than the 1,024 of all four.
 
@@ -108,19 +108,19 @@ The former is a pipeline of ten register stages (``LLR_LAT``) with at most one a
      - Result width
    * - 1
      - Capture alpha (from the RAM or the alpha[63] register), beta entering the B step, the 32 costs and a_s
-     - 15-bit metrics
+     - 16-bit metrics, 13-bit costs
    * - 2
-     - alpha' = alpha - alpha(0) and beta' = beta - beta(0), modulo 2^15, read as signed
-     - 15 bits signed
+     - alpha' = alpha - alpha(0) and beta' = beta - beta(0), modulo 2^16, read as signed
+     - 16 bits signed
    * - 3
      - M(p) = alpha'(p[4:1]) + gamma(p) + beta'(p[3:0])
-     - 17 bits signed
+     - 18 bits signed
    * - 4
      - Minimum of four for each quarter, separately over p[0] = 0 and p[0] = 1
-     - 17 bits signed
+     - 18 bits signed
    * - 5
      - Minimum of the four quarter minima
-     - 17 bits signed
+     - 18 bits signed
    * - 6
      - APP = min1 - min0, ext = APP - a_s and abs(APP), side by side. ext is limited to +-32767 and abs(APP) to 65535
      - 16 bits signed, 16 bits
@@ -237,7 +237,7 @@ Assertions
      - A chained engine steps from its start register only after a copy in the cycle before, and only a chained engine is asked to copy another's metrics
    * - ``MetricSpread_A``
      - ``bhr_lane_acs``
-     - The spread of every engine's metrics stays below 2^14
+     - The spread of every engine's metrics stays below 2^15
    * - ``MetricKnown_A``, ``RunKnown_A``
      - ``bhr_lane_acs``
      - Engine metrics and run flags are known once the engine has run
