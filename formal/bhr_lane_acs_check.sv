@@ -8,8 +8,9 @@ module bhr_lane_acs_check
     parameter bit BACKWARD = 1'b0,
     parameter bit CHAINED = 1'b1,
     parameter int unsigned MetricWidth = 6,
-    parameter int unsigned CostCap = 3,
-    parameter int unsigned ApriCap = 4,
+    parameter int unsigned CostCap = 4,
+    parameter int unsigned LogMax = 1,
+    parameter int unsigned ApriCap = 2,
     // Each group of properties is left out (0), taken as given (1) or proved (2), so that one
     // proof can stand on another
     parameter int unsigned CompareProof = 2,
@@ -22,7 +23,8 @@ module bhr_lane_acs_check
     // and of those, the pairs whose first state falls in one slice
     parameter int unsigned PairSlices = 1,
     parameter int unsigned PairSlice = 0,
-    localparam int unsigned CostWidth = $clog2(CostCap + 1),
+    localparam int unsigned QuadraticWidth = $clog2(CostCap + 1) + 1,
+    localparam int unsigned LogWidth = $clog2(LogMax + 1),
     localparam int unsigned ApriWidth = $clog2(ApriCap + 1)
 ) (
     input logic clk_i,
@@ -30,9 +32,10 @@ module bhr_lane_acs_check
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input logic [     NPAT-1:0][CostWidth-1:0] channel_i,
-    input logic [ApriWidth-1:0]                apri_i,
-    input logic                                apri_bit_i,
+    input logic [     NPAT-1:0][QuadraticWidth-1:0] quadratic_i,
+    input logic [     NPAT-1:0][      LogWidth-1:0] log_i,
+    input logic [ApriWidth-1:0]                     apri_i,
+    input logic                                     apri_bit_i,
 
     input logic start_i,
     input logic run_i,
@@ -43,15 +46,16 @@ module bhr_lane_acs_check
     output logic compare_reached_o
 );
 
-  localparam int unsigned GammaWidth = $clog2(CostCap + ApriCap + 1);
+  localparam int unsigned ChannelMax = CostCap + LogMax;
+  localparam int unsigned GammaWidth = $clog2(ChannelMax + ApriCap + 1);
   localparam int unsigned RefWidth = MetricWidth + 2;
   localparam int unsigned MetricHalf = 1 << (MetricWidth - 1);
 
   // Bounds under test
   // The a-priori term of a step sits on every branch into a forward state, so forward metrics
   // carry up to four of them. Backward, the term belongs to the branch, not the state.
-  localparam int unsigned SpreadBound = BACKWARD ? 4 * CostCap : 4 * (CostCap + ApriCap);
-  localparam int unsigned CompareBound = 5 * CostCap + ApriCap;
+  localparam int unsigned SpreadBound = BACKWARD ? 4 * ChannelMax : 4 * (ChannelMax + ApriCap);
+  localparam int unsigned CompareBound = 5 * ChannelMax + ApriCap;
 
   typedef logic [NSTATE-1:0][MetricWidth-1:0] metric_vec_t;
   typedef logic [RefWidth-1:0] ref_t;
@@ -104,9 +108,9 @@ module bhr_lane_acs_check
       end
     end
     if (BACKWARD) begin
-      return (STATE_W - agree) * CostCap;
+      return (STATE_W - agree) * ChannelMax;
     end
-    return span * CostCap + ones * ApriCap;
+    return span * ChannelMax + ones * ApriCap;
   endfunction
 
   // States one bit apart, whose bounds alone carry the induction for the compares
@@ -116,13 +120,16 @@ module bhr_lane_acs_check
     return differ != 0 && (differ & (differ - 1)) == 0;
   endfunction
 
-  // Build the step costs from a channel part and a one-sided a-priori part
+  // Build the step costs from the capped quadratic term, the log term and a one-sided a-priori part
   function automatic logic [NPAT-1:0][GammaWidth-1:0] costs_of(
-      input logic [NPAT-1:0][CostWidth-1:0] channel, input logic [ApriWidth-1:0] apri,
+      input logic [NPAT-1:0][QuadraticWidth-1:0] quadratic,
+      input logic [NPAT-1:0][LogWidth-1:0] log_term, input logic [ApriWidth-1:0] apri,
       input logic apri_bit);
     logic [NPAT-1:0][GammaWidth-1:0] costs;
     for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
-      costs[pattern] = GammaWidth'(channel[pattern]);
+      costs[pattern] = (int'(quadratic[pattern]) > int'(CostCap)) ? GammaWidth'(CostCap) :
+          GammaWidth'(quadratic[pattern]);
+      costs[pattern] = costs[pattern] + GammaWidth'(log_term[pattern]);
       if (pattern[0] == apri_bit) begin
         costs[pattern] = costs[pattern] + GammaWidth'(apri);
       end
@@ -131,7 +138,7 @@ module bhr_lane_acs_check
   endfunction
 
   logic [NPAT-1:0][GammaWidth-1:0] gamma;
-  assign gamma = costs_of(channel_i, apri_i, apri_bit_i);
+  assign gamma = costs_of(quadratic_i, log_i, apri_i, apri_bit_i);
 
   // Engine under test
   // A chained engine copies the engine's own metrics, or zero, in the cycle before a start. They
@@ -170,6 +177,7 @@ module bhr_lane_acs_check
       .MetricWidth(MetricWidth),
       .GammaWidth(GammaWidth),
       .CostCap(CostCap),
+      .LogMax(LogMax),
       .ApriCap(ApriCap)
   ) u_acs (
       .clk_i   (clk_i),
@@ -190,7 +198,8 @@ module bhr_lane_acs_check
   // differences stay far inside its own range, so it keeps the exact metrics modulo 2^(w + 2).
   // A fresh start is from equal metrics of zero.
   logic started_q;
-  logic [NPAT-1:0][CostWidth-1:0] channel_q;
+  logic [NPAT-1:0][QuadraticWidth-1:0] quadratic_q;
+  logic [NPAT-1:0][LogWidth-1:0] log_q;
   logic [ApriWidth-1:0] apri_q;
   logic apri_bit_q;
   logic [NPAT-1:0][GammaWidth-1:0] cost;
@@ -203,12 +212,13 @@ module bhr_lane_acs_check
 
   // Keep the step inputs rather than the costs, so every kept state has legal costs
   always_ff @(posedge clk_i) begin
-    channel_q  <= channel_i;
-    apri_q     <= apri_i;
-    apri_bit_q <= apri_bit_i;
+    quadratic_q <= quadratic_i;
+    log_q       <= log_i;
+    apri_q      <= apri_i;
+    apri_bit_q  <= apri_bit_i;
   end
 
-  assign cost  = costs_of(channel_q, apri_q, apri_bit_q);
+  assign cost  = costs_of(quadratic_q, log_q, apri_q, apri_bit_q);
   assign fresh = start_i && !chain;
 
   // Take the cheaper of the two branches into every state
@@ -328,7 +338,7 @@ module bhr_lane_acs_check
     end
     assume (apri_i <= ApriWidth'(ApriCap));
     for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
-      assume (int'(channel_i[pattern]) <= int'(CostCap));
+      assume (int'(log_i[pattern]) <= int'(LogMax));
     end
     if (rst_ni && !started_q) begin
       assume (!run_i || fresh);
@@ -348,10 +358,13 @@ module bhr_lane_acs_check
   if ((proof) == Proved) assert (expr); \
   else if ((proof) == Assumed) assume (expr);
 
-  // Check the kept a-priori term, which every proof needs
+  // Check the kept a-priori and log terms, which every proof needs
   always_comb begin
     if (rst_ni) begin
       assert (apri_q <= ApriWidth'(ApriCap));
+      for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
+        assert (int'(log_q[pattern]) <= int'(LogMax));
+      end
     end
   end
 
@@ -430,8 +443,8 @@ module bhr_lane_acs_check
     `BHR_ASSUME(LoadBeforeStart_M, start_i |-> loaded_q)
     `BHR_ASSUME(LoadWithoutStep_M, load_i |-> !run_i)
   end
-  for (genvar pattern = 0; pattern < NPAT; pattern++) begin : g_channel_range
-    `BHR_ASSUME(ChannelRange_M, int'(channel_i[pattern]) <= int'(CostCap))
+  for (genvar pattern = 0; pattern < NPAT; pattern++) begin : g_log_range
+    `BHR_ASSUME(LogRange_M, int'(log_i[pattern]) <= int'(LogMax))
   end
 
   // Check exactness, spread and compare range

@@ -13,8 +13,13 @@ module tb_lane_acs_check;
 
   // Reduced size of the proofs and the real size, each forward and backward, chained and plain
   localparam int unsigned SmallWidth = 6;
-  localparam int unsigned SmallCost = 3;
-  localparam int unsigned SmallApri = 4;
+  localparam int unsigned SmallCost = 4;
+  localparam int unsigned SmallLog = 1;
+  localparam int unsigned SmallApri = 2;
+
+  // Quadratic terms are drawn up to twice the cap, so that the cap applies
+  localparam int unsigned QuadraticWidth = $clog2(COST_CAP + 1) + 1;
+  localparam int unsigned SmallQuadraticWidth = $clog2(SmallCost + 1) + 1;
 
   logic clk;
   logic rst_n;
@@ -26,16 +31,21 @@ module tb_lane_acs_check;
   logic [NumEngines-1:0] spread_reached;
   logic [NumEngines-1:0] compare_reached;
 
-  // Costs drawn at the real size and clipped to the reduced one
-  logic [NPAT-1:0][$clog2(COST_CAP+1)-1:0] channel;
+  // Costs drawn at the real size and mapped to the reduced one, caps to caps
+  logic [NPAT-1:0][QuadraticWidth-1:0] quadratic;
+  logic [NPAT-1:0][LOG_W-1:0] log_term;
   logic [$clog2(APRI_CAP+1)-1:0] apri;
-  logic [NPAT-1:0][$clog2(SmallCost+1)-1:0] small_channel;
+  logic [NPAT-1:0][SmallQuadraticWidth-1:0] small_quadratic;
+  logic [NPAT-1:0][$clog2(SmallLog+1)-1:0] small_log;
   logic [$clog2(SmallApri+1)-1:0] small_apri;
 
   always_comb begin
     for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
-      small_channel[pattern] = (channel[pattern] == COST_CAP) ? SmallCost :
-          $clog2(SmallCost + 1)'(channel[pattern] % (SmallCost + 1));
+      small_quadratic[pattern] = (quadratic[pattern] >= COST_CAP) ?
+          SmallQuadraticWidth'(SmallCost + quadratic[pattern] % 4) :
+          SmallQuadraticWidth'(quadratic[pattern] % (SmallCost + 1));
+      small_log[pattern] = (log_term[pattern] == LTERM_MAX) ? SmallLog :
+          $clog2(SmallLog + 1)'(log_term[pattern] % (SmallLog + 1));
     end
     small_apri = (apri == APRI_CAP) ? SmallApri : $clog2(SmallApri + 1)'(apri % (SmallApri + 1));
   end
@@ -51,11 +61,13 @@ module tb_lane_acs_check;
           .CHAINED(Chained),
           .MetricWidth(SmallWidth),
           .CostCap(SmallCost),
+          .LogMax(SmallLog),
           .ApriCap(SmallApri)
       ) u_check (
           .clk_i            (clk),
           .rst_ni           (rst_n),
-          .channel_i        (small_channel),
+          .quadratic_i      (small_quadratic),
+          .log_i            (small_log),
           .apri_i           (small_apri),
           .apri_bit_i       (apri_bit),
           .start_i          (start),
@@ -71,11 +83,13 @@ module tb_lane_acs_check;
           .CHAINED(Chained),
           .MetricWidth(METRIC_W),
           .CostCap(COST_CAP),
+          .LogMax(LTERM_MAX),
           .ApriCap(APRI_CAP)
       ) u_check (
           .clk_i            (clk),
           .rst_ni           (rst_n),
-          .channel_i        (channel),
+          .quadratic_i      (quadratic),
+          .log_i            (log_term),
           .apri_i           (apri),
           .apri_bit_i       (apri_bit),
           .start_i          (start),
@@ -123,10 +137,22 @@ module tb_lane_acs_check;
   bit begun;
   bit start_next;
 
+  // Give one pattern the largest channel cost, with a quadratic term at or above the cap
+  task automatic charge(input int unsigned pattern);
+    quadratic[pattern] = QuadraticWidth'($urandom_range(2 * COST_CAP + 1, COST_CAP));
+    log_term[pattern]  = LOG_W'(LTERM_MAX);
+  endtask
+
+  task automatic discharge(input int unsigned pattern);
+    quadratic[pattern] = '0;
+    log_term[pattern]  = '0;
+  endtask
+
   // Draw the costs of one step
-  // Marching phases charge the cap to every pattern with one bit set, moving that bit one place
-  // a step. Bit k of one step's pattern is bit k + 1 of the next step's, so the charged paths pile
-  // up the cap of several steps on one side of a compare, which is how the bounds are reached.
+  // Marching phases charge the largest cost to every pattern with one bit set, moving that bit one
+  // place a step. Bit k of one step's pattern is bit k + 1 of the next step's, so the charged paths
+  // pile up the costs of several steps on one side of a compare, which is how the bounds are
+  // reached.
   task automatic draw_costs();
     march_bit = march_up ? (march_bit + 1) % PAT_W : (march_bit + PAT_W - 1) % PAT_W;
     if (chance(10)) begin
@@ -134,11 +160,20 @@ module tb_lane_acs_check;
     end
     for (int unsigned pattern = 0; pattern < NPAT; pattern++) begin
       if (chance(march_percent)) begin
-        channel[pattern] = pattern[march_bit] ? COST_CAP : '0;
+        if (pattern[march_bit]) begin
+          charge(pattern);
+        end else begin
+          discharge(pattern);
+        end
       end else if (chance(50)) begin
-        channel[pattern] = chance(50) ? '0 : COST_CAP;
+        if (chance(50)) begin
+          charge(pattern);
+        end else begin
+          discharge(pattern);
+        end
       end else begin
-        channel[pattern] = $clog2(COST_CAP + 1)'($urandom_range(COST_CAP));
+        quadratic[pattern] = QuadraticWidth'($urandom_range(2 * COST_CAP + 1));
+        log_term[pattern]  = LOG_W'($urandom_range(LTERM_MAX));
       end
     end
     apri_bit = $urandom_range(1);
