@@ -55,7 +55,7 @@ The architecture was reviewed before any RTL was written, by reviewers who had n
    * - 9
      - With free branch costs a compare can see a difference above half the modulo range.
      - medium
-     - The bounds 4(C + A) and 5C + A hold because the channel cost is capped and the a-priori term depends on the newest bit only.
+     - The bounds 4(C + L + A) and 5(C + L) + A hold because the quadratic term is capped at C, lterm is at most L and the a-priori term depends on the newest bit only.
      - ``make formal`` (both bounds proved by induction at reduced width with this cost structure), ``apriori_extremes``, metric spread assertions in the lanes
    * - 10
      - The cell estimate is too low, and one BMU alone exceeds the layout limit of 40,000 cells.

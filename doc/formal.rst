@@ -34,7 +34,7 @@ Recursion engine
 
 The engine holds its state metrics modulo 2^w and selects a branch by the sign of the modular difference of the two candidates. The select is exact while the candidates differ by less than 2^(w-1), and the LLR former's differences to state 0 are exact while the metrics spread by less than 2^(w-1).
 
-The proofs run the real engine with ``MetricWidth`` = 6, C = 3 and A = 4. These keep the ratios of the design, where C = 2^(w-4) - 1 and A = 2^(w-4) (1023 and 1024 at w = 14). The engine is built with ``CHAINED`` = 1, and with ``chain_i`` held low it is the engine of the acquisition jobs. The harness feeds the engine the costs and starts listed below, in any order and with any gaps.
+A channel cost is min(C, x) + l, the capped quadratic term plus the log term, so it lies in 0 to C + L, and every bound below carries C + L. The proofs run the real engine with ``MetricWidth`` = 6, C = 4, L = 1 and A = 2. Both bounds then take about the same share of the half range as at the full size (28 and 27 of 32, against 28,664 and 27,638 of 32,768). The engine is built with ``CHAINED`` = 1, and with ``chain_i`` held low it is the engine of the acquisition jobs. The harness feeds the engine the costs and starts listed below, in any order and with any gaps.
 
 .. list-table:: Stimulus of the engine proofs
    :header-rows: 1
@@ -43,7 +43,7 @@ The proofs run the real engine with ``MetricWidth`` = 6, C = 3 and A = 4. These 
    * - Input
      - Range
    * - Channel cost
-     - 0 to C for each of the 32 patterns, free in every step. A flat step is the case of all zeros.
+     - min(C, x) + l for each of the 32 patterns, with the quadratic term x free over one bit more than C needs (0 to 15 at C = 4) and the log term l from 0 to L, both free in every step. Every cost from 0 to C + L is reached, so the cost of each pattern is as free as the specification allows. A flat step is the case of all zeros.
    * - A-priori term
      - 0 to A, added to the 16 patterns of one value of the newest bit (either value), free in every step
    * - Fresh start
@@ -66,19 +66,19 @@ The harness keeps a reference recursion two bits wider, which compares the two s
      - Two states one bit apart differ by no more than their pair bound (below)
      - ``*_compare``
    * - ``CompareRange_A``
-     - The two candidates of every compare differ by at most 5C + A = 19, below 2^(w-1) = 32, so the modular select picks the true minimum
+     - The two candidates of every compare differ by at most 5(C + L) + A = 27, below 2^(w-1) = 32, so the modular select picks the true minimum
      - ``*_compare``
    * - ``GammaExact_A``, ``EnterExact_A``, ``MetricExact_A``
      - The step costs, the entering metrics and the metrics equal those of the reference modulo 2^w
      - ``*_engine``
    * - ``PairBound_A``, ``Spread_A``
-     - Every pair of states differs by no more than its pair bound, so the spread is at most 4(C + A) = 28 forward and 4C = 12 backward
+     - Every pair of states differs by no more than its pair bound, so the spread is at most 4(C + L + A) = 28 forward and 4(C + L) = 20 backward
      - ``*_span1``, ``*_span2``, ``*_span3_0_full`` to ``*_span4_3_full``
    * - ``RelativeExact_A``
      - Every metric less the metric of state 0, as the LLR former forms it, equals the exact difference
      - ``*_relative``
 
-The pair bound follows from the paths the two states share. Forward, two states that agree above bit j - 1 share every path older than j steps, and each bit in which they differ adds one a-priori term, so they differ by at most jC plus A for each differing bit. Backward, two states that agree in their low 4 - j bits share every path longer than j steps, together with its a-priori terms, so they differ by at most jC. The a-priori term of the newest bit enters a backward compare, because the two branches into a backward state differ in that bit, but never the backward spread.
+The pair bound follows from the paths the two states share. Forward, two states that agree above bit j - 1 share every path older than j steps, and each bit in which they differ adds one a-priori term, so they differ by at most j(C + L) plus A for each differing bit. Backward, two states that agree in their low 4 - j bits share every path longer than j steps, together with its a-priori terms, so they differ by at most j(C + L). The a-priori term of the newest bit enters a backward compare, because the two branches into a backward state differ in that bit, but never the backward spread.
 
 Every task is an unbounded proof by k-induction (depth 1, depth 2 for ``*_engine``). Each task proves one group and takes as given only groups that other tasks prove without it: the compare group stands alone, the engine group stands on the compares, the pairs of span j stand on the compares and the span j - 1 pairs, and the relative metrics stand on the engine group and all pairs. The span-3 and span-4 pairs are split into two and four slices by their first state, to keep each task short. Every task runs once forward and once backward, and a cover task of depth 12 in each direction reaches both bounds. The twelve span-3 and span-4 slices carry the suffix ``_full``, so CI leaves them to ``make formal-full``. In CI the relative task therefore stands on pairs of span 3 and 4 that only ``make formal-full`` proves.
 
@@ -92,34 +92,34 @@ Every task is an unbounded proof by k-induction (depth 1, depth 2 for ``*_engine
      - Backward (s)
    * - ``compare``
      - induction
-     - 121
-     - 182
-   * - ``engine``
+     - 237
+     - 335
+   * - ``engine``, ``plain_engine``
      - induction
-     - 21
-     - 33
+     - 141, 82
+     - 73, 69
    * - ``span1``, ``span2``
      - induction
-     - 2, 23
-     - 2, 51
+     - 3, 48
+     - 6, 97
    * - ``span3_0_full``, ``span3_1_full``
      - induction
-     - 33, 48
-     - 56, 47
+     - 70, 67
+     - 88, 82
    * - ``span4_0_full`` to ``span4_3_full``
      - induction
-     - 90 to 106
-     - 103 to 187
+     - 87 to 102
+     - 96 to 114
    * - ``relative``
      - induction
-     - 13
-     - 7
+     - 20
+     - 30
    * - ``cover``
      - cover, depth 12
-     - 12
-     - 5
+     - 11
+     - 21
 
-At the full size the same bounds hold with 4(C + A) = 8188 and 5C + A = 6139 against 2^13 = 8192. ``bhr_lane_acs`` checks both at elaboration (``SpreadFits_A``, ``CompareFits_A``), and the simulation harness runs full-size engines that reach both bounds.
+At the full size the same bounds hold with 4(C + L + A) = 28,664 and 5(C + L) + A = 27,638 against 2^15 = 32,768. ``bhr_lane_acs`` checks both at elaboration (``SpreadFits_A``, ``CompareFits_A``), and the simulation harness runs full-size engines that reach both bounds.
 
 Merge
 -----
@@ -384,7 +384,7 @@ The harnesses are written so that the formal tools read immediate assertions and
    * - Testbench
      - Stimulus and pass rule
    * - ``tb_lane_acs_check``
-     - Four engines, forward and backward, at the full size and at the proof size. Costs are random, at the caps, or marching (the cap on every pattern with one bit set, moving one place a step), which drives both bounds. Starts come as lane slots or at random, with chained starts. The test fails unless both reduced engines reach both bounds.
+     - Eight engines, forward and backward, chained and plain, at the full size and at the proof size. The quadratic terms are drawn up to twice the cap and the log terms up to L. Costs are random, at the largest channel cost C + L, or marching (the largest cost on every pattern with one bit set, moving one place a step), which drives both bounds. Starts come as lane slots or at random, with chained starts. The test fails unless every reduced engine reaches both bounds.
    * - ``tb_merge_check``
      - Three harnesses, with slot spacings of 64 and 2 and a paced one of spacing 64 at the real size. Random phases vary how often lanes hand descriptors (except in the paced harness), empty positions, short windows and output stalls. The test drains at the end and fails if a window is left or if fewer than 100 windows or 50 watched bits left a harness.
    * - ``tb_rls_cand_check``
