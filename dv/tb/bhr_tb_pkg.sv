@@ -2108,14 +2108,13 @@ package bhr_tb_pkg;
       end
 
       // Check the widths that the cost range sets
-      if ((1 << bhr_pkg::LOG_W) - 1 != LTERM_MAX ||
+      if (bhr_pkg::LTERM_MAX != LTERM_MAX || (1 << bhr_pkg::LOG_W) - 1 != LTERM_MAX ||
           (1 << bhr_pkg::GAMMA_W) <= COST_MAX + APRI_CAP) begin
         env.scoreboard.error($sformatf(
-                             "LOG_W %0d or GAMMA_W %0d does not fit lterm up to %0d and costs up to %0d",
+                             "the design's LTERM_MAX %0d, LOG_W %0d or GAMMA_W %0d does not fit C + L + A",
+                             bhr_pkg::LTERM_MAX,
                              bhr_pkg::LOG_W,
-                             bhr_pkg::GAMMA_W,
-                             LTERM_MAX,
-                             COST_MAX + APRI_CAP
+                             bhr_pkg::GAMMA_W
                              ));
       end
       if (4 * (COST_MAX + APRI_CAP) >= (1 << (METRIC_W - 1)) ||
