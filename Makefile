@@ -401,9 +401,9 @@ accuracy: $(RTL_LIST)
 	  --timeout $(TEST_TIMEOUT) --fail-pattern '$(sim_fail_re_$(SIM))' $(ACCURACY_ARGS) -- \
 	  $(call sim_run_$(SIM),tb_accuracy,$(ACC_SIM_DIR),dv/acc/tb_accuracy.f,@PLUSARGS@)
 
-# Accuracy on 40 sectors of their own seeds (3100 to 3139), outside CI
+# Accuracy on 40 sectors of their own seeds (3100 to 3139) and 16 white-noise sectors a set, outside CI
 # The simulation of 44 sectors takes several times the test limit, so it gets its own.
-ACCURACY_LONG_ARGS ?= --sectors 40 --seed 3100
+ACCURACY_LONG_ARGS ?= --sectors 40 --seed 3100 --white-sectors 16 --white-seed 3400
 ACCURACY_LONG_TIMEOUT ?= 5400
 accuracy-long: $(RTL_LIST)
 	@$(MAKE) --no-print-directory accuracy ACC_DIR=$(BUILD)/accuracy-long \

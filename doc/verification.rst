@@ -844,16 +844,18 @@ Accuracy measurement
 
 The testbench ``tb_accuracy`` loads the bank through the shadow window (M = m * 2^12, T = t * 2^12, VAR = V, then ``CMD.FW_COMMIT``), reads every field back from the active window, and sets ``LLR_SCALE`` to the scales of the integer model. It streams all fourteen sectors back to back with output ready held high, checks the tag, ``tlast`` and count of every output beat, and writes one LLR dump per sector to ``build/accuracy/dump``. It prints ``TEST PASSED`` only when every beat came back and every dump was written.
 
-``dv/py/accuracy.py`` then compares the dumps with the double-precision detector and, bit for bit, with the integer model of ``dv/py/detector.py``. Hard decisions are the signs of the LLRs on both sides, because the ports carry no APP.
+A second run of the testbench checks the detector on the bank that the initialization pass makes at reset. ``dv/py/channel.py --white 12`` writes two sets of four 8,192-bit sectors (seeds 3200 and 3300) on the reset target (16, 32, 16) with white Gaussian noise of 12 LSB rms, rounded and clipped to signed 8 bits, at a raw bit-error rate near 10^-2. The first set has no a-priori LLRs, and the second has a-priori LLRs with a mean of 3 nats. Every register keeps its reset value. The testbench does not load the bank. It reads the active window and compares every field with the pattern-independent bank of ``channel.initial_coefficients`` (ideal means, zero taps, VAR 33656 from ``INIT_VAR``), checks that ``LLR_SCALE`` reads the model's scales, and streams the eight sectors. Its log is ``build/acc_sim/sim_white.log``.
+
+``dv/py/accuracy.py`` then compares the dumps with the double-precision detector and, bit for bit, with the integer model of ``dv/py/detector.py``. Hard decisions are the signs of the LLRs on both sides, because the ports carry no APP. A bit whose double-precision APP is exactly 0 is a tie with two max-log-MAP decisions. Ties occur on the white-noise sets, because integer samples, zero taps and equal variances can give two paths the same cost. They are counted and printed apart and are left out of the mismatch rate, which is taken over the other bits. The raw bit-error rate is that of the double-precision detector without the a-priori LLRs.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Limit
-   * - Hard decisions that differ from the double-precision detector, ten clean sectors
+   * - Hard decisions that differ from the double-precision detector, ties left out, in the ten clean sectors and in each white-noise set
      - at most 1 in 10^4
-   * - Bits whose LLR is within 1 LSB of the double-precision LLR
+   * - Bits whose LLR is within 1 LSB of the double-precision LLR, in the same three sets
      - at least 99%
    * - Largest \|LLR\| inside a burst
      - 1
@@ -862,7 +864,7 @@ The testbench ``tb_accuracy`` loads the bank through the shadow window (M = m * 
    * - Bits that differ from the integer model
      - 0
 
-Each figure is printed on a ``make accuracy`` line with its limit, and a miss fails the target. A difference from the integer model names the sector, the first bit and both values, and is a fault in the RTL or in the model, which you settle against *Interface specification*. The run takes under a minute. The simulation log is ``build/acc_sim/sim.log``, and ``ACCURACY_ARGS`` passes options to ``dv/acc/run_accuracy.py`` (for example ``--seed``).
+Each figure is printed on a ``make accuracy`` line with its limit, and a miss fails the target. A difference from the integer model names the sector, the first bit and both values, and is a fault in the RTL or in the model, which you settle against *Interface specification*. The run takes about 75 s, of which the white-noise sets take about 25 s. The simulation log is ``build/acc_sim/sim.log``, and ``ACCURACY_ARGS`` passes options to ``dv/acc/run_accuracy.py`` (for example ``--seed``, or ``--white-sectors`` for the size of each white-noise set). ``make accuracy-long`` runs 40 sectors of seeds 3100 to 3139 and white-noise sets of 16 sectors each from seeds 3400 and 3500.
 
 Adaptation tests
 ----------------

@@ -323,6 +323,7 @@ package bhr_acc_pkg;
     string dump_folder;
     int sa;
     int so;
+    bit init_bank;
     int unsigned seed = 1;
     longint max_cycles;
     int setup_errors;
@@ -347,6 +348,7 @@ package bhr_acc_pkg;
       if (!$value$plusargs("SA=%d", sa)) fail_setup("+SA is missing");
       if (!$value$plusargs("SO=%d", so)) fail_setup("+SO is missing");
       void'($value$plusargs("SEED=%d", seed));
+      init_bank = $test$plusargs("INIT_BANK");
       if (setup_errors != 0) return;
       env = new(vif, "accuracy", seed);
       collector = new(vif, env);
@@ -424,8 +426,7 @@ package bhr_acc_pkg;
 
     // Write the shadow window, commit, and read the active window back
     task load_bank();
-      logic [31:0] value;
-      int wrong = 0;
+      int wrong;
       for (int pattern = 0; pattern < NPAT; pattern++) begin
         for (int slot = 0; slot < 6; slot++) begin
           apb_write(SHADOW_BASE + WINDOW_STRIDE * pattern + 4 * CODE_FIELDS[slot],
@@ -433,6 +434,15 @@ package bhr_acc_pkg;
         end
       end
       apb_write(REG_CMD, 32'(1) << CMD_FW_COMMIT);
+      read_active(wrong);
+      $display("[%0d] bank loaded from %s and committed, %0d of %0d fields read back wrong",
+               env.cycle, coefficient_path, wrong, NPAT * 6);
+    endtask
+
+    // Read the active window and compare every field with the coefficient file
+    task read_active(output int wrong);
+      logic [31:0] value;
+      wrong = 0;
       for (int pattern = 0; pattern < NPAT; pattern++) begin
         for (int slot = 0; slot < 6; slot++) begin
           logic [31:0] expected = coefficients.image(pattern, slot);
@@ -440,7 +450,7 @@ package bhr_acc_pkg;
           if (value !== expected) begin
             wrong++;
             collector.error($sformatf(
-                            "ACTIVE[%0d] field %0d: wrote %08h, read %08h",
+                            "ACTIVE[%0d] field %0d: expected %08h, read %08h",
                             pattern,
                             CODE_FIELDS[slot],
                             expected,
@@ -449,8 +459,14 @@ package bhr_acc_pkg;
           end
         end
       end
-      $display("[%0d] bank loaded from %s and committed, %0d of %0d fields read back wrong",
-               env.cycle, coefficient_path, wrong, NPAT * 6);
+    endtask
+
+    // Keep the bank of the initialization pass and check it against the coefficient file
+    task check_initial_bank();
+      int wrong;
+      read_active(wrong);
+      $display("[%0d] bank of the initialization pass kept, %0d of %0d fields differ from %s",
+               env.cycle, wrong, NPAT * 6, coefficient_path);
     endtask
 
     task set_scale();
@@ -462,6 +478,17 @@ package bhr_acc_pkg;
         collector.error($sformatf("LLR_SCALE: wrote %08h, read %08h", expected, value));
       end
       $display("[%0d] LLR_SCALE set to SA %0d, SO %0d", env.cycle, sa, so);
+    endtask
+
+    // Leave LLR_SCALE at its reset value, which must give the model's scales
+    task check_scale();
+      logic [31:0] expected = (32'(so) << 16) | 32'(sa);
+      logic [31:0] value;
+      apb_read(REG_LLR_SCALE, value);
+      if (value !== expected) begin
+        collector.error($sformatf("LLR_SCALE: expected %08h at reset, read %08h", expected, value));
+      end
+      $display("[%0d] LLR_SCALE left at reset, SA %0d, SO %0d", env.cycle, sa, so);
     endtask
 
     task run();
@@ -495,8 +522,13 @@ package bhr_acc_pkg;
       vif.rst_ni = 1'b1;
       env.wait_cycles(RESET_GUARD_CYCLES + 1);
       wait_init_done();
-      load_bank();
-      set_scale();
+      if (init_bank) begin
+        check_initial_bank();
+        check_scale();
+      end else begin
+        load_bank();
+        set_scale();
+      end
 
       // Stream every sector back to back
       foreach (collector.sectors[index]) env.source.push(collector.sectors[index].stimulus);

@@ -3,6 +3,7 @@
 import argparse
 import json
 import sys
+from dataclasses import replace
 
 import numpy as np
 
@@ -23,11 +24,17 @@ class InputError(Exception):
 
 
 def mismatch_and_close(fixed_app, fixed_llr, reference_app, reference_ext, params):
-    """Hard-decision mismatches and bits whose LLR error is at most 1 LSB."""
-    mismatches = int(np.sum((np.asarray(fixed_app) < 0) != (np.asarray(reference_app) < 0)))
+    """Mismatches off the reference's ties, bits whose LLR error is at most 1 LSB, and ties.
+
+    An APP of exactly 0 in the reference is a tie with two max-log-MAP decisions, so those bits
+    are counted apart and never as mismatches.
+    """
+    reference_app = np.asarray(reference_app)
+    decided = reference_app != 0.0
+    mismatches = int(np.sum(((np.asarray(fixed_app) < 0) != (reference_app < 0)) & decided))
     expected = detector.quantized_reference_llr(reference_ext, params)
     close = int(np.sum(np.abs(np.asarray(fixed_llr) - expected) <= 1))
-    return mismatches, close
+    return mismatches, close, int(np.sum(~decided))
 
 
 def bursts(erased):
@@ -65,6 +72,14 @@ def split_dumps(paths, reader, sectors, name):
             raise InputError("%s: %d values for %d bits of sectors" % (paths[0], len(value), sum(lengths)))
         return np.split(value, np.cumsum(lengths)[:-1])
     raise InputError("give one %s dump, or one per sector (%d sectors, %d dumps)" % (name, len(sectors), len(paths)))
+
+
+def run_reference(sectors, coefficients, params, name):
+    references = []
+    for first in range(0, len(sectors), REFERENCE_BATCH):
+        references += detector.reference(sectors[first:first + REFERENCE_BATCH], coefficients, params)
+        print("%s: %d of %d sectors" % (name, len(references), len(sectors)), flush=True)
+    return references
 
 
 def parse_args(argv):
@@ -109,11 +124,13 @@ def main(argv=None):
           % (len(sectors), total_bits, params.cost_shift, params.cost_cap, params.prior_cap, params.metric_bits,
              params.prior_scale, params.output_scale, params.error_fraction), flush=True)
 
-    # Run the double-precision reference
-    references = []
-    for first in range(0, len(sectors), REFERENCE_BATCH):
-        references += detector.reference(sectors[first:first + REFERENCE_BATCH], coefficients, params)
-        print("reference: %d of %d sectors" % (len(references), len(sectors)), flush=True)
+    # Run the double-precision reference, and again without a-priori LLRs for the raw BER
+    references = run_reference(sectors, coefficients, params, "reference")
+    unaided = [replace(sector, priors=np.zeros_like(sector.priors)) for sector in sectors]
+    if any(sector.priors.any() for sector in sectors):
+        raw_references = run_reference(unaided, coefficients, params, "reference without a-priori LLRs")
+    else:
+        raw_references = references
 
     # Take hard decisions from the APP dump, or else from the LLR signs on both sides
     if apps is not None:
@@ -125,30 +142,43 @@ def main(argv=None):
         expected_decisions = [detector.quantized_reference_llr(reference[1], params) < 0 for reference in references]
         source = "LLR signs"
 
-    # Measure the accuracy figures
-    mismatches = sum(int(np.sum(found != expected)) for found, expected in zip(decisions, expected_decisions))
+    # Measure the accuracy figures, with the reference's ties counted apart
+    ties = [reference[0] == 0.0 for reference in references]
+    mismatches = sum(int(np.sum((found != expected) & ~tie))
+                     for found, expected, tie in zip(decisions, expected_decisions, ties))
+    tie_bits = sum(int(np.sum(tie)) for tie in ties)
+    tie_differing = sum(int(np.sum((found != expected) & tie))
+                        for found, expected, tie in zip(decisions, expected_decisions, ties))
+    decided_bits = total_bits - tie_bits
     close = sum(int(np.sum(np.abs(llr - detector.quantized_reference_llr(reference[1], params)) <= 1))
                 for llr, reference in zip(llrs, references))
     clean = [index for index, sector in enumerate(sectors) if not sector.erased.any()]
     clean_bits = sum(len(sectors[index]) for index in clean)
-    raw_errors = sum(int(np.sum((references[index][0] < 0) != sectors[index].bits)) for index in clean)
+    raw_errors = sum(int(np.sum((raw_references[index][0] < 0) != sectors[index].bits)) for index in clean)
     failures = []
     raw_ber = raw_errors / clean_bits if clean_bits else float("nan")
     results = {"sectors": len(sectors), "bits": total_bits, "clean_sectors": len(clean), "raw_ber": raw_ber,
-               "ber_range": list(args.ber_range), "decisions_from": source}
-    print("raw BER of the reference %.3e on %d sectors without erasures" % (raw_ber, len(clean)))
+               "ber_range": list(args.ber_range), "decisions_from": source,
+               "priors": bool(any(sector.priors.any() for sector in sectors))}
+    print("raw BER of the reference without a-priori LLRs %.3e on %d sectors without erasures"
+          % (raw_ber, len(clean)))
     if not clean_bits or not args.ber_range[0] <= raw_ber <= args.ber_range[1]:
         failures.append("raw BER outside %.1e..%.1e, so the targets do not apply" % tuple(args.ber_range))
-    rate = mismatches / total_bits
+    if not decided_bits:
+        failures.append("every bit is a tie of the reference")
+    rate = mismatches / decided_bits if decided_bits else float("nan")
     fraction = close / total_bits
-    print("hard-decision mismatch %.3e (%d of %d, from %s), target at most %.0e"
-          % (rate, mismatches, total_bits, source, TARGET_MISMATCH))
+    print("hard-decision mismatch %.3e (%d of %d bits with a non-zero reference APP, from %s), target at most %.0e"
+          % (rate, mismatches, decided_bits, source, TARGET_MISMATCH))
+    print("ties of the reference (APP exactly 0) %d bits, %d of them decided the other way, not counted"
+          % (tie_bits, tie_differing))
     print("LLR within 1 LSB on %.5f of bits, target at least %.2f" % (fraction, TARGET_LLR_FRACTION))
-    results.update(mismatches=mismatches, mismatch_rate=rate, mismatch_limit=TARGET_MISMATCH,
+    results.update(mismatches=mismatches, decided_bits=decided_bits, ties=tie_bits, ties_differing=tie_differing,
+                   mismatch_rate=rate, mismatch_limit=TARGET_MISMATCH,
                    llr_close_fraction=fraction, llr_close_limit=TARGET_LLR_FRACTION,
                    burst_llr_limit=TARGET_BURST_LLR, burst_errors_limit=TARGET_BURST_ERRORS,
                    burst_guard=BURST_GUARD, bursts=[])
-    if rate > TARGET_MISMATCH:
+    if not rate <= TARGET_MISMATCH:
         failures.append("hard-decision mismatch")
     if fraction < TARGET_LLR_FRACTION:
         failures.append("LLR error")

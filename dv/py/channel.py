@@ -21,6 +21,13 @@ GUARD = 40
 EQUALIZER_TRAINING_BITS = 20000
 EQUALIZER_SEED = 7
 
+# White-noise channel and the reset values that the initialization pass reads
+WHITE_SIGMA = 12.0
+RESET_TARGET = (16, 32, 16)
+RESET_INIT_VAR = 0x8378
+MEAN_FIELD_SHIFT = 14
+CODE_SHIFT = 12
+
 
 @dataclass(frozen=True)
 class ChannelConfig:
@@ -171,14 +178,33 @@ def make_sector(config, length, seed, bits=None, prior_mean=0.0, prior_lsb=0.5,
     signal = readback(written, config, media_rng, noise_rng, pop_rng)
     samples = quantize_samples(equalize(signal, config))[guard:guard + length]
 
-    # Draw a-priori LLRs from a consistent Gaussian
-    priors = np.zeros(length, dtype=np.int64)
-    if prior_mean > 0.0:
-        nats = (1.0 - 2.0 * bits) * prior_mean + prior_rng.normal(0.0, math.sqrt(2.0 * prior_mean), length)
-        priors = np.clip(np.floor(nats / prior_lsb + 0.5), PRIOR_MIN, PRIOR_MAX).astype(np.int64)
-
+    priors = draw_priors(bits, prior_mean, prior_lsb, prior_rng)
     return Sector(bits=bits.astype(np.uint8), samples=samples, priors=priors,
                   erased=np.zeros(length, dtype=bool), tag=int(tag), training=bool(training))
+
+
+def draw_priors(bits, prior_mean, prior_lsb, rng):
+    """A-priori LLRs from a consistent Gaussian of mean prior_mean nats, or zeros when it is 0."""
+    priors = np.zeros(len(bits), dtype=np.int64)
+    if prior_mean > 0.0:
+        nats = (1.0 - 2.0 * bits) * prior_mean + rng.normal(0.0, math.sqrt(2.0 * prior_mean), len(bits))
+        priors = np.clip(np.floor(nats / prior_lsb + 0.5), PRIOR_MIN, PRIOR_MAX).astype(np.int64)
+    return priors
+
+
+def make_white_sector(target, length, seed, sigma=WHITE_SIGMA, prior_mean=0.0, prior_lsb=0.5, tag=0):
+    """Target response of random bits in white Gaussian noise, with a = -1 before the sector."""
+    streams = np.random.SeedSequence([seed, 1]).spawn(3)
+    bits_rng, noise_rng, prior_rng = (np.random.default_rng(s) for s in streams)
+    bits = bits_rng.integers(0, 2, length).astype(np.int64)
+
+    # Take the two bits before the sector as zeros
+    ideal = ideal_samples(np.concatenate([[0, 0], bits]), target)[2:]
+    samples = quantize_samples(ideal + noise_rng.normal(0.0, sigma, length))
+
+    priors = draw_priors(bits, prior_mean, prior_lsb, prior_rng)
+    return Sector(bits=bits.astype(np.uint8), samples=samples, priors=priors,
+                  erased=np.zeros(length, dtype=bool), tag=int(tag))
 
 
 def add_erasure(sector, start, length, offset=96):
@@ -280,6 +306,25 @@ def ideal_bank(target, variance):
     return Bank(means=means, taps=np.zeros((PATTERNS, 2)), variances=np.full(PATTERNS, float(variance)))
 
 
+def initial_coefficients(target=RESET_TARGET, variance_code=RESET_INIT_VAR):
+    """Detector codes of the bank that an initialization pass loads from PR_TARGET and INIT_VAR."""
+    import detector
+
+    # Form M0, M1 and M2 from p[0..2], p[1..3] and p[2..4]
+    means = np.zeros((PATTERNS, 3), dtype=np.int64)
+    for pattern in range(PATTERNS):
+        for column in range(3):
+            symbols = [2 * ((pattern >> (column + age)) & 1) - 1 for age in range(3)]
+            field = sum(int(g) * a for g, a in zip(target, symbols)) << MEAN_FIELD_SHIFT
+            means[pattern, column] = (field + (1 << (CODE_SHIFT - 1))) >> CODE_SHIFT
+
+    # Saturate to the mean code
+    limit = 1 << (detector.MEAN_BITS - 1)
+    means = np.clip(means, -limit, limit - 1)
+    return detector.Coefficients(means=means, taps=np.zeros((PATTERNS, 2), dtype=np.int64),
+                                 variances=np.full(PATTERNS, int(variance_code), dtype=np.int64)).validate()
+
+
 def main(argv=None):
     # Import late because both modules import this one
     import detector
@@ -301,24 +346,38 @@ def main(argv=None):
     parser.add_argument("--training", action="store_true")
     parser.add_argument("--training-sectors", type=int, default=2,
                         help="sectors used to estimate the coefficient bank")
+    parser.add_argument("--white", type=float, metavar="SIGMA",
+                        help="white Gaussian noise of SIGMA LSB rms on the target response instead of the "
+                             "recording channel, with the bank of an initialization pass")
+    parser.add_argument("--init-var", type=int, default=RESET_INIT_VAR, help="INIT_VAR code for --white")
     args = parser.parse_args(argv)
 
     config = replace(ChannelConfig(), snr_db=args.snr, jitter=args.jitter, width_variation=args.width,
                      pop_rate=args.pop_rate, target=tuple(args.target))
     os.makedirs(args.out, exist_ok=True)
 
-    # Estimate the bank on separate seeds
-    print("estimating the bank on %d training sectors" % args.training_sectors, flush=True)
-    training = [make_sector(config, args.bits, 100000 + args.seed * 100 + index)
-                for index in range(args.training_sectors)]
-    coefficients = detector.quantize_bank(estimate_bank(training))
+    # Estimate the bank on separate seeds, or take the initialization pass's bank
+    if args.white is not None:
+        print("white noise of %.2f LSB, bank of an initialization pass with INIT_VAR %d"
+              % (args.white, args.init_var), flush=True)
+        coefficients = initial_coefficients(tuple(args.target), args.init_var)
+    else:
+        print("estimating the bank on %d training sectors" % args.training_sectors, flush=True)
+        training = [make_sector(config, args.bits, 100000 + args.seed * 100 + index)
+                    for index in range(args.training_sectors)]
+        coefficients = detector.quantize_bank(estimate_bank(training))
     sectorio.write_coefficients(os.path.join(args.out, "coefficients.txt"), coefficients)
 
     # Write the sectors
     prior_lsb = detector.DEFAULT_PARAMS.prior_lsb_nats()
     for index in range(args.sectors):
-        sector = make_sector(config, args.bits, args.seed + index, prior_mean=args.prior_mean,
-                             prior_lsb=prior_lsb, tag=index % 16, training=args.training)
+        if args.white is not None:
+            sector = make_white_sector(tuple(args.target), args.bits, args.seed + index, sigma=args.white,
+                                       prior_mean=args.prior_mean, prior_lsb=prior_lsb, tag=index % 16)
+            sector.training = args.training
+        else:
+            sector = make_sector(config, args.bits, args.seed + index, prior_mean=args.prior_mean,
+                                 prior_lsb=prior_lsb, tag=index % 16, training=args.training)
         paths = []
         if args.erase:
             # Keep the clean sector too, because the erasure figures compare against it

@@ -90,7 +90,7 @@ def reference_task(indices, bank_name):
 
 
 def compare(fixed, reference, params):
-    return mismatch_and_close(fixed.app, fixed.llr, reference[0], reference[1], params)
+    return mismatch_and_close(fixed.app, fixed.llr, reference[0], reference[1], params)[:2]
 
 
 def sweep_task(key, params, indices):
