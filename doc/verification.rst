@@ -846,7 +846,7 @@ The testbench ``tb_accuracy`` loads the bank through the shadow window (M = m * 
 
 A second run of the testbench checks the detector on the bank that the initialization pass makes at reset. ``dv/py/channel.py --white 12`` writes two sets of four 8,192-bit sectors (seeds 3200 and 3300) on the reset target (16, 32, 16) with white Gaussian noise of 12 LSB rms, rounded and clipped to signed 8 bits, at a raw bit-error rate near 10^-2. The first set has no a-priori LLRs, and the second has a-priori LLRs with a mean of 3 nats. Every register keeps its reset value. The testbench does not load the bank. It reads the active window and compares every field with the pattern-independent bank of ``channel.initial_coefficients`` (ideal means, zero taps, VAR 33656 from ``INIT_VAR``), checks that ``LLR_SCALE`` reads the model's scales, and streams the eight sectors. Its log is ``build/acc_sim/sim_white.log``.
 
-``dv/py/accuracy.py`` then compares the dumps with the double-precision detector and, bit for bit, with the integer model of ``dv/py/detector.py``. Hard decisions are the signs of the LLRs on both sides, because the ports carry no APP. A bit whose double-precision APP is exactly 0 is a tie with two max-log-MAP decisions. Ties occur on the white-noise sets, because integer samples, zero taps and equal variances can give two paths the same cost. They are counted and printed apart and are left out of the mismatch rate, which is taken over the other bits. The raw bit-error rate is that of the double-precision detector without the a-priori LLRs.
+``dv/py/accuracy.py`` then compares the dumps with the double-precision detector and, bit for bit, with the integer model of ``dv/py/detector.py``. Hard decisions are the signs of the LLRs on both sides, because the ports carry no APP. A bit whose double-precision APP is 0 is a tie with two max-log-MAP decisions. Ties occur on the white-noise sets, because integer samples, zero taps and equal variances can give two paths the same cost. The double-precision sums round such a tie to a few 10^-15 nat either side of 0, so every APP within 10^-9 nat of 0 counts as a tie. Ties are counted and printed apart and are left out of the mismatch rate, which is taken over the other bits. The raw bit-error rate is that of the double-precision detector without the a-priori LLRs.
 
 .. list-table::
    :header-rows: 1

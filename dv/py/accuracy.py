@@ -18,6 +18,9 @@ TARGET_BURST_ERRORS = 2
 BURST_GUARD = 16
 REFERENCE_BATCH = 8
 
+# A tie of the reference rounds to a few 1e-15 nats, far below any APP step of a real decision.
+TIE_NATS = 1e-9
+
 
 class InputError(Exception):
     pass
@@ -26,11 +29,11 @@ class InputError(Exception):
 def mismatch_and_close(fixed_app, fixed_llr, reference_app, reference_ext, params):
     """Mismatches off the reference's ties, bits whose LLR error is at most 1 LSB, and ties.
 
-    An APP of exactly 0 in the reference is a tie with two max-log-MAP decisions, so those bits
-    are counted apart and never as mismatches.
+    A reference APP of 0 is a tie with two max-log-MAP decisions, so those bits are counted apart
+    and never as mismatches.
     """
     reference_app = np.asarray(reference_app)
-    decided = reference_app != 0.0
+    decided = np.abs(reference_app) > TIE_NATS
     mismatches = int(np.sum(((np.asarray(fixed_app) < 0) != (reference_app < 0)) & decided))
     expected = detector.quantized_reference_llr(reference_ext, params)
     close = int(np.sum(np.abs(np.asarray(fixed_llr) - expected) <= 1))
@@ -143,7 +146,7 @@ def main(argv=None):
         source = "LLR signs"
 
     # Measure the accuracy figures, with the reference's ties counted apart
-    ties = [reference[0] == 0.0 for reference in references]
+    ties = [np.abs(reference[0]) <= TIE_NATS for reference in references]
     mismatches = sum(int(np.sum((found != expected) & ~tie))
                      for found, expected, tie in zip(decisions, expected_decisions, ties))
     tie_bits = sum(int(np.sum(tie)) for tie in ties)
@@ -170,8 +173,8 @@ def main(argv=None):
     fraction = close / total_bits
     print("hard-decision mismatch %.3e (%d of %d bits with a non-zero reference APP, from %s), target at most %.0e"
           % (rate, mismatches, decided_bits, source, TARGET_MISMATCH))
-    print("ties of the reference (APP exactly 0) %d bits, %d of them decided the other way, not counted"
-          % (tie_bits, tie_differing))
+    print("ties of the reference (|APP| at most %.0e nat) %d bits, %d of them decided the other way, not counted"
+          % (TIE_NATS, tie_bits, tie_differing))
     print("LLR within 1 LSB on %.5f of bits, target at least %.2f" % (fraction, TARGET_LLR_FRACTION))
     results.update(mismatches=mismatches, decided_bits=decided_bits, ties=tie_bits, ties_differing=tie_differing,
                    mismatch_rate=rate, mismatch_limit=TARGET_MISMATCH,
