@@ -385,8 +385,9 @@ probe:
 	$(PYTHON) dv/mutants/probe.py --jobs $(PROBE_JOBS) --sim $(SIM) $(PROBE_ARGS)
 
 # Numerical model
+STUDY_JOBS ?= 3
 study:
-	$(PYTHON) dv/py/study.py $(STUDY_ARGS)
+	$(PYTHON) dv/py/study.py --out $(BUILD)/study --jobs $(STUDY_JOBS) $(STUDY_ARGS)
 
 # Accuracy and erasure figures of the RTL
 ACC_DIR := $(BUILD)/accuracy

@@ -102,6 +102,7 @@ def parse_args(argv):
     parser.add_argument("--prior-scale", type=int, default=DEFAULT_PARAMS.prior_scale)
     parser.add_argument("--output-scale", type=int, default=DEFAULT_PARAMS.output_scale)
     parser.add_argument("--error-fraction", type=int, default=DEFAULT_PARAMS.error_fraction)
+    parser.add_argument("--log-term-limit", type=int, default=DEFAULT_PARAMS.log_term_limit)
     return parser.parse_args(argv)
 
 
@@ -112,7 +113,8 @@ def main(argv=None):
     try:
         params = Params(cost_shift=args.cost_shift, cost_cap=args.cost_cap, prior_cap=args.prior_cap,
                         metric_bits=args.metric_bits, prior_scale=args.prior_scale,
-                        output_scale=args.output_scale, error_fraction=args.error_fraction).validate()
+                        output_scale=args.output_scale, error_fraction=args.error_fraction,
+                        log_term_limit=args.log_term_limit).validate()
         sectors = [sectorio.read_sector(path) for path in args.sectors]
         coefficients = sectorio.read_coefficients(args.coefficients)
         if np.any(coefficients.variances == 0):
@@ -123,9 +125,9 @@ def main(argv=None):
         print("error: %s" % error, file=sys.stderr)
         return 2
     total_bits = sum(len(sector) for sector in sectors)
-    print("%d sectors, %d bits; D %d, C %d, A %d, w %d, S_a %d, S_o %d, Q.%d error"
-          % (len(sectors), total_bits, params.cost_shift, params.cost_cap, params.prior_cap, params.metric_bits,
-             params.prior_scale, params.output_scale, params.error_fraction), flush=True)
+    print("%d sectors, %d bits; D %d, C %d, L %d, A %d, w %d, S_a %d, S_o %d, Q.%d error"
+          % (len(sectors), total_bits, params.cost_shift, params.cost_cap, params.log_term_limit, params.prior_cap,
+             params.metric_bits, params.prior_scale, params.output_scale, params.error_fraction), flush=True)
 
     # Run the double-precision reference, and again without a-priori LLRs for the raw BER
     references = run_reference(sectors, coefficients, params, "reference")

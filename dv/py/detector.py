@@ -35,25 +35,36 @@ NEXT_ONE = NEXT_ZERO | 1
 
 @dataclass(frozen=True)
 class Params:
-    # D, C, A, w, S_a and S_o
+    # D, C (cap of the quadratic term), A, w, S_a and S_o
     cost_shift: int = 7
-    cost_cap: int = 2047
+    cost_cap: int = 4095
     prior_cap: int = 2048
-    metric_bits: int = 15
+    metric_bits: int = 16
     prior_scale: int = 1024
     output_scale: int = 16
 
-    # Fraction bits of the whitened error, 2 as specified
+    # Fraction bits of the whitened error, 5 as specified
     error_fraction: int = 5
 
     # Saturation of the whitened error magnitude, in its own units
     error_limit: int = 8191
 
+    # L, the largest log term
+    log_term_limit: int = LOG_TERM_LIMIT
+
+    def channel_cap(self):
+        """C + L, the largest channel cost."""
+        return self.cost_cap + self.log_term_limit
+
     def validate(self):
-        total = self.cost_cap + self.prior_cap
+        channel = self.channel_cap()
         half = 1 << (self.metric_bits - 1)
-        if not 4 * total < half or not 5 * self.cost_cap + self.prior_cap < half:
-            raise ValueError("C=%d A=%d do not fit %d-bit metrics" % (self.cost_cap, self.prior_cap, self.metric_bits))
+        if min(self.cost_cap, self.prior_cap, self.log_term_limit) < 0:
+            raise ValueError("C=%d L=%d A=%d must not be negative"
+                             % (self.cost_cap, self.log_term_limit, self.prior_cap))
+        if not 4 * (channel + self.prior_cap) < half or not 5 * channel + self.prior_cap < half:
+            raise ValueError("C=%d L=%d A=%d do not fit %d-bit metrics"
+                             % (self.cost_cap, self.log_term_limit, self.prior_cap, self.metric_bits))
         if not 0 <= self.prior_scale < 4096:
             raise ValueError("S_a %d does not fit Q8.4" % self.prior_scale)
         if not 0 <= self.output_scale < 256:
@@ -130,7 +141,7 @@ def log2_constant(cost_shift):
     return round_half_up(16.0 * (1 << cost_shift) * 0.5 * math.log(2.0))
 
 
-def variance_terms(variances, cost_shift, error_fraction=2):
+def variance_terms(variances, cost_shift, error_fraction=5, log_term_limit=LOG_TERM_LIMIT):
     """Reciprocal multiplier, shift and log term of every variance code."""
     extra = 2 * (error_fraction - 2)
     recip = reciprocal_table()
@@ -145,7 +156,7 @@ def variance_terms(variances, cost_shift, error_fraction=2):
         index = ((code << 7) >> msb) & 127
         multiplier[entry] = recip[index]
         shift[entry] = min(max(msb + 5 + extra - cost_shift, 0), 31 + extra)
-        log_term[entry] = min(max(0, (logs[index] + (msb - 8) * kln2 + 8) >> 4), LOG_TERM_LIMIT)
+        log_term[entry] = min(max(0, (logs[index] + (msb - 8) * kln2 + 8) >> 4), log_term_limit)
     return multiplier, shift, log_term
 
 
@@ -179,9 +190,10 @@ def branch_costs(samples, erased, coefficients, params):
     magnitude = np.minimum(np.abs(error), params.error_limit)
     square = magnitude * magnitude
 
-    # Scale by the reciprocal variance and add the log term
-    multiplier, shift, log_term = variance_terms(coefficients.variances, params.cost_shift, params.error_fraction)
-    cost = np.minimum(params.cost_cap, ((square * multiplier[None, :]) >> shift[None, :]) + log_term[None, :])
+    # Scale by the reciprocal variance, cap, and add the log term
+    multiplier, shift, log_term = variance_terms(coefficients.variances, params.cost_shift, params.error_fraction,
+                                                 params.log_term_limit)
+    cost = np.minimum(params.cost_cap, (square * multiplier[None, :]) >> shift[None, :]) + log_term[None, :]
 
     cost[erased_steps(erased)] = 0
     return cost
@@ -367,7 +379,8 @@ def detect_scalar(samples, priors, erased, coefficients, params):
     count = len(samples)
     mask = (1 << params.metric_bits) - 1
     half = 1 << (params.metric_bits - 1)
-    multiplier, shift, log_term = variance_terms(coefficients.variances, params.cost_shift, params.error_fraction)
+    multiplier, shift, log_term = variance_terms(coefficients.variances, params.cost_shift, params.error_fraction,
+                                                 params.log_term_limit)
 
     def signed(value):
         return ((value + half) & mask) - half
@@ -385,8 +398,8 @@ def detect_scalar(samples, priors, erased, coefficients, params):
             extra = params.error_fraction - 2
             e = (n0 << extra) - ((t1 * n1 + t2 * n2 + (512 >> extra)) >> (10 - extra))
             e = min(abs(e), params.error_limit)
-            cost = min(params.cost_cap,
-                       ((e * e * int(multiplier[pattern])) >> int(shift[pattern])) + int(log_term[pattern]))
+            quadratic = (e * e * int(multiplier[pattern])) >> int(shift[pattern])
+            cost = min(params.cost_cap, quadratic) + int(log_term[pattern])
         prior = int(priors[k])
         a = min(params.prior_cap, (abs(prior) * params.prior_scale) >> 4)
         if (prior > 0 and pattern & 1) or (prior < 0 and not pattern & 1):
@@ -481,14 +494,16 @@ def random_case(rng, count):
 
 
 def random_params(rng):
-    """Legal parameters, with C + A at its largest and C anywhere in its range."""
-    metric_bits = int(rng.integers(12, 17))
+    """Legal parameters, with C + L + A at its largest, C + L anywhere in its range and L at most 1023."""
+    metric_bits = int(rng.integers(12, 18))
     half = 1 << (metric_bits - 1)
     total = (half - 1) // 4
-    cost_cap = int(rng.integers(0, (half - 1 - total) // 4 + 1))
-    return Params(cost_shift=int(rng.integers(0, 9)), cost_cap=cost_cap, prior_cap=total - cost_cap,
-                  metric_bits=metric_bits, prior_scale=int(rng.integers(0, 1024)),
-                  output_scale=int(rng.integers(0, 256)), error_fraction=int(rng.choice((2, 2, 3, 4)))).validate()
+    channel = int(rng.integers(0, (half - 1 - total) // 4 + 1))
+    log_term_limit = int(rng.integers(0, min(channel, LOG_TERM_LIMIT) + 1))
+    return Params(cost_shift=int(rng.integers(0, 9)), cost_cap=channel - log_term_limit,
+                  prior_cap=total - channel, metric_bits=metric_bits, prior_scale=int(rng.integers(0, 1024)),
+                  output_scale=int(rng.integers(0, 256)), error_fraction=int(rng.choice((2, 3, 4, 5, 5))),
+                  log_term_limit=log_term_limit).validate()
 
 
 def selftest(cases, seed):
@@ -504,9 +519,9 @@ def selftest(cases, seed):
         slow = detect_scalar(samples, priors, erased, coefficients, params)
         same = np.array_equal(fast.app, slow) and np.array_equal(fast.app, plain.app)
         failures += not same
-        print("case %2d  bits %3d  D %d  w %d  C %4d  A %4d  Q.%d  %s" % (
-            case, count, params.cost_shift, params.metric_bits, params.cost_cap, params.prior_cap,
-            params.error_fraction, "ok" if same else "MISMATCH"), flush=True)
+        print("case %2d  bits %3d  D %d  w %d  C %5d  L %4d  A %5d  Q.%d  %s" % (
+            case, count, params.cost_shift, params.metric_bits, params.cost_cap, params.log_term_limit,
+            params.prior_cap, params.error_fraction, "ok" if same else "MISMATCH"), flush=True)
     print("%d passed, %d failed" % (cases - failures, failures))
     return failures
 
