@@ -864,7 +864,7 @@ A second run of the testbench checks the detector on the bank that the initializ
    * - Bits that differ from the integer model
      - 0
 
-Each figure is printed on a ``make accuracy`` line with its limit, and a miss fails the target. A difference from the integer model names the sector, the first bit and both values, and is a fault in the RTL or in the model, which you settle against *Interface specification*. The run takes about 75 s, of which the white-noise sets take about 25 s. The simulation log is ``build/acc_sim/sim.log``, and ``ACCURACY_ARGS`` passes options to ``dv/acc/run_accuracy.py`` (for example ``--seed``, or ``--white-sectors`` for the size of each white-noise set). ``make accuracy-long`` runs 40 sectors of seeds 3100 to 3139 and white-noise sets of 16 sectors each from seeds 3400 and 3500.
+Each figure is printed on a ``make accuracy`` line with its limit, and a miss fails the target. A difference from the integer model names the sector, the first bit and both values, and is a fault in the RTL or in the model, which you settle against *Interface specification*. The run takes about 70 s, of which the white-noise sets take about 20 s. The simulation log is ``build/acc_sim/sim.log``, and ``ACCURACY_ARGS`` passes options to ``dv/acc/run_accuracy.py`` (for example ``--seed``, or ``--white-sectors`` for the size of each white-noise set). ``make accuracy-long`` runs 40 sectors of seeds 3100 to 3139 and white-noise sets of 16 sectors each from seeds 3400 and 3500.
 
 Adaptation tests
 ----------------
