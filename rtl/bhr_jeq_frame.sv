@@ -83,8 +83,9 @@ module bhr_jeq_frame
   );
 
   // Hand out and free the slots
-  // Slots are taken and freed in order. A slot is free again once its closing beat has been
-  // taken and its end record has been reported, whichever comes last.
+  // Slots are taken and freed in order. The oldest slot is released in the cycle of the later
+  // of its two events, its closing beat taken and its report, so that it is free from the next
+  // cycle. Only the first of the two events is recorded.
   logic [SLOT_W:0] held_q;
   logic [SLOT_W:0] held_d;
   logic [SLOT_W-1:0] next_q;
@@ -93,9 +94,13 @@ module bhr_jeq_frame
   logic [SLOTS-1:0] taken_d;
   logic [SLOTS-1:0] reported_q;
   logic [SLOTS-1:0] reported_d;
+  logic oldest_taken;
+  logic oldest_reported;
   logic release_slot;
 
-  assign release_slot = held_q != '0 && taken_q[oldest_q] && reported_q[oldest_q];
+  assign oldest_taken = taken_q[oldest_q] || close_taken && close_slot == oldest_q;
+  assign oldest_reported = reported_q[oldest_q] || report_valid_o && report_slot == oldest_q;
+  assign release_slot = held_q != '0 && oldest_taken && oldest_reported;
 
   always_comb begin
     taken_d = taken_q;
@@ -148,11 +153,15 @@ module bhr_jeq_frame
   `BHR_ASSERT(TakenHeld_A, close_taken |-> slot_held(close_slot, oldest_q, held_q))
   `BHR_ASSERT(ReportedOnce_A, report_valid_o |-> !reported_q[report_slot])
   `BHR_ASSERT(ReportedHeld_A, report_valid_o |-> slot_held(report_slot, oldest_q, held_q))
+  `BHR_ASSERT(SecondEventReleases_A, (taken_q & reported_q) == '0)
   `BHR_ASSERT(RecordsOfHeldSlots_A, decision_i.hdr.valid |-> slot_held(decision_i.hdr.slot,
                                                                        oldest_q, held_q))
   `BHR_COVER(AllSlotsHeld_C, !slot_free_o)
   `BHR_COVER(TakeAndRelease_C, take_i && release_slot)
   `BHR_COVER(TakenBeforeReported_C, close_taken && !reported_q[close_slot])
   `BHR_COVER(ReportedBeforeTaken_C, report_valid_o && !taken_q[report_slot])
+  `BHR_COVER(ReleaseOnTaken_C, release_slot && close_taken && !report_valid_o)
+  `BHR_COVER(ReleaseOnReport_C, release_slot && report_valid_o && !close_taken)
+  `BHR_COVER(TakeAfterLastSlotReleased_C, release_slot && !slot_free_o ##1 take_i)
 
 endmodule

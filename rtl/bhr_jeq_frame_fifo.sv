@@ -64,7 +64,18 @@ module bhr_jeq_frame_fifo #(
 
   assign valid_o = (count_q != '0);
   assign full_o  = (count_q == CountWidth'(DEPTH));
-  assign data_o  = mem_q[read_ptr_q];
+
+  // Read the head through a decode of the pointer
+  // A depth that is not a power of two leaves pointer values without an entry, and a plain
+  // index would let synthesis give them any value. The decode reads 0 there.
+  always_comb begin
+    data_o = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      if (read_ptr_q == PtrWidth'(entry)) begin
+        data_o = data_o | mem_q[entry];
+      end
+    end
+  end
 
   // Check bounds
   `BHR_ASSERT_INIT(DepthPositive_A, DEPTH > 0)
@@ -73,6 +84,7 @@ module bhr_jeq_frame_fifo #(
   `BHR_ASSERT(NoPushWhenFull_A, push_i |-> !full_o)
   `BHR_ASSERT(NoPopWhenEmpty_A, pop_i |-> valid_o)
   `BHR_ASSERT(LevelInRange_A, count_q <= CountWidth'(DEPTH))
+  `BHR_ASSERT(PointersInRange_A, int'(write_ptr_q) < int'(DEPTH) && int'(read_ptr_q) < int'(DEPTH))
   `BHR_ASSERT(LevelMatchesPointers_A,
               (int'(count_q) - int'(write_ptr_q) + int'(read_ptr_q)) % int'(DEPTH) == 0)
   `BHR_COVER(Full_C, full_o)

@@ -283,4 +283,28 @@ module bhr_jeq_frame_out
   `BHR_COVER(CloseWaitsBehindData_C, close_valid && data_valid && data_head.slot == close_head.slot)
   `BHR_COVER(OutputStall_C, m_axis_tvalid_o && !m_axis_tready_i)
 
+`ifndef SYNTHESIS
+  // Check the data queue in steady flow
+  // While the output has been ready in every cycle since it was last empty, at most one data
+  // beat waits in the queue, so that a stall that starts then has the rest of the queue to fill.
+  localparam int unsigned LevelWidth = $clog2(OUT_FIFO_DEPTH + 1);
+
+  logic [LevelWidth-1:0] queued_q;
+  logic ready_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      ready_run_q <= 1'b1;
+    end else begin
+      queued_q <= queued_q + LevelWidth'(data_push) - LevelWidth'(data_pop);
+      ready_run_q <= !m_axis_tvalid_o || ready_run_q && m_axis_tready_i;
+    end
+  end
+
+  `BHR_ASSERT(QueueLevelTracked_A, data_valid == (queued_q != '0))
+  `BHR_ASSERT(SteadyFlowQueue_A, ready_run_q || !m_axis_tvalid_o |-> queued_q <= LevelWidth'(1))
+  `BHR_COVER(SteadyFlowOneQueued_C, ready_run_q && queued_q == LevelWidth'(1) && !m_axis_tready_i)
+`endif
+
 endmodule

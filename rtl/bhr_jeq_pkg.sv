@@ -98,7 +98,7 @@ package bhr_jeq_pkg;
   localparam int unsigned DATA_LEN_W = 16;
   localparam int unsigned DATA_LEN_MAX = 40960;
   localparam int unsigned SYMBOL_W = GROUP_W + 2;
-  localparam int unsigned OUT_FIFO_DEPTH = 64;
+  localparam int unsigned OUT_FIFO_DEPTH = 66;
   localparam int unsigned SSE_W = 32;
 
   // Output flags, on the last beat of a sector

@@ -59,7 +59,7 @@ Framing
      - 16
      - 4
    * - Output FIFO
-     - 64 beats
+     - 66 beats
      - 1 beat, 4 with the output always ready
    * - Shortest acquisition ``ACQ_MIN``
      - 28 groups

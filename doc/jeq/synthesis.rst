@@ -118,4 +118,4 @@ Each unit alone was synthesized after its last change that affected timing, so t
 
 Every unit meets the clock, alone and in the block. A unit alone is built for the full period and sees the port budgets on every port, while the block is built for 80% of the period, so the two slacks of a unit differ. The timing loop and the LMS have the least margin alone, with the NCO's advance and the gradient sums as their longest paths.
 
-The configuration slots take about 16,000 cells, because each of the four read ports is a 16-to-1 multiplexer of the whole 174-bit configuration. The framing unit's registers are mostly the data queue of 64 beats and the closing queue of 16.
+The configuration slots take about 16,000 cells, because each of the four read ports is a 16-to-1 multiplexer of the whole 174-bit configuration. The framing unit's registers are mostly the data queue of 66 beats and the closing queue of 16.

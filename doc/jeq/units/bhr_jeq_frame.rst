@@ -14,7 +14,7 @@ The framing unit takes the Viterbi's records, one group or end record a cycle at
    * - ``bhr_jeq_frame_sync``
      - Errors e = sat12(y - 16 d), the sector's search range, the mark compare of the four lanes, the search state, the data lanes and the close of the output
    * - ``bhr_jeq_frame_out``
-     - Beat assembly, the held-back beat, the data queue of 64 beats, the closing queue of one entry a slot, and the output register
+     - Beat assembly, the held-back beat, the data queue of 66 beats, the closing queue of one entry a slot, and the output register
    * - ``bhr_jeq_frame_sse``
      - Squared errors, the saturating sector sum and the report
    * - ``bhr_jeq_frame_fifo``
@@ -107,7 +107,7 @@ The data symbols of a sector are contiguous, so each record holds them in lanes 
 
 The sector closes at the first record after its last data symbol, or at its end record when data is missing. A close therefore never forms a beat of its own, and each cycle pushes at most one data beat and one closing beat. The closing beat is the leftover symbols with their lanes in ``tkeep``, or else the held-back beat with all four lanes, or else a beat with ``tkeep`` 0, and it carries the flags. It goes to the closing queue, which has one entry a slot and so never fills.
 
-A data beat that finds the data queue full sets the sector's overflow. It and every later beat of the sector are dropped, and the closing beat then has ``tkeep`` 0 and the ``OVERFLOW`` flag. The data queue is full at 64 beats, without regard to a pop in the same cycle.
+A data beat that finds the data queue full sets the sector's overflow. It and every later beat of the sector are dropped, and the closing beat then has ``tkeep`` 0 and the ``OVERFLOW`` flag. The data queue is full at 66 beats, without regard to a pop in the same cycle. While the output has been ready in every cycle since it was last empty, the queue holds at most one beat, because at most one beat enters it a cycle and the output register takes one a cycle. A stall of 64 cycles that starts then fills it to 65 at most, so its last beat still finds room.
 
 The output register takes the head of the data queue when its slot is that of the closing queue's head, or when the closing queue is empty, and the head of the closing queue otherwise. The data queue's head always belongs to the sector of the oldest closing beat or to a later one, so this keeps the order of the beats. The register loads when it is empty or its beat is taken.
 
@@ -119,11 +119,11 @@ Each decided group's error record carries the four errors and the data lanes, so
 Slots
 -----
 
-Slots are handed out and freed in order, so a counter of held slots, the next slot and the oldest held slot describe them. A slot is freed in the cycle after both its closing beat has been taken and its report has left, and ``slot_free_o`` is high while fewer than sixteen slots are held.
+Slots are handed out and freed in order, so a counter of held slots, the next slot and the oldest held slot describe them. Each slot records the first of its two events, the closing beat taken and the report. The second event releases the slot in its own cycle, so the counter drops and ``slot_free_o``, which is high while fewer than sixteen slots are held, rises in the next cycle. A first beat in that cycle takes the slot. Both events come in slot order, so the slot that completes is always the oldest one.
 
 Checks
 ------
 
-The unit asserts the order of its input records, that a record belongs to a held slot, that a data count never grows, that each sector closes once, before or at its end record, and that no close forms a beat. On the output it asserts that ``m_axis`` holds its beat while stalled, that only the last beat carries flags or a partial ``tkeep``, that ``tkeep`` starts at lane 0, that a sync miss or an overflow carries no symbol, and that the closing queue never overflows. The slot counter is asserted against the two pointers, and each slot's taken and reported events must come once for a held slot.
+The unit asserts the order of its input records, that a record belongs to a held slot, that a data count never grows, that each sector closes once, before or at its end record, and that no close forms a beat. On the output it asserts that ``m_axis`` holds its beat while stalled, that only the last beat carries flags or a partial ``tkeep``, that ``tkeep`` starts at lane 0, that a sync miss or an overflow carries no symbol, and that the closing queue never overflows. The slot counter is asserted against the two pointers, each slot's taken and reported events must come once for a held slot, and no slot keeps both events recorded. The data queue is asserted to hold at most one beat while the output has been ready since it was last empty, and the queue pointers to stay below the depth.
 
 The unit testbench ``tb_jeq_frame`` drives random sectors with their own settings and checks every beat, error record, mark and report against a model of the specification, with output stalls that fill the data queue and lose sectors for want of slots.
