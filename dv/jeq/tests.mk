@@ -11,6 +11,9 @@ JEQ_TESTS += \
   jeq_ratio_ends:tb_jeq:+TEST=ratio_ends,+SEED=706 \
   jeq_skew:tb_jeq:+TEST=skew,+SEED=707 \
   jeq_stall_lost:tb_jeq:+TEST=stall_lost,+SEED=708 \
+  jeq_stall_64_low_ratio:tb_jeq:+TEST=stall_64_low_ratio,+SEED=719 \
+  jeq_slot_free_taken_last:tb_jeq:+TEST=slot_free_taken_last,+SEED=720 \
+  jeq_slot_free_report_last:tb_jeq:+TEST=slot_free_report_last,+SEED=721 \
   jeq_back_to_back:tb_jeq:+TEST=back_to_back,+SEED=709 \
   jeq_latency:tb_jeq:+TEST=latency,+SEED=710 \
   jeq_apb_during:tb_jeq:+TEST=apb_during,+SEED=711 \
@@ -29,6 +32,9 @@ JEQ_TESTS += \
   jeq_ratio_ends_frozen:tb_jeq:+TEST=ratio_ends,+SEED=706,+FREEZE \
   jeq_skew_frozen:tb_jeq:+TEST=skew,+SEED=707,+FREEZE \
   jeq_stall_lost_frozen:tb_jeq:+TEST=stall_lost,+SEED=708,+FREEZE \
+  jeq_stall_64_low_ratio_frozen:tb_jeq:+TEST=stall_64_low_ratio,+SEED=719,+FREEZE \
+  jeq_slot_free_taken_last_frozen:tb_jeq:+TEST=slot_free_taken_last,+SEED=720,+FREEZE \
+  jeq_slot_free_report_last_frozen:tb_jeq:+TEST=slot_free_report_last,+SEED=721,+FREEZE \
   jeq_back_to_back_frozen:tb_jeq:+TEST=back_to_back,+SEED=709,+FREEZE \
   jeq_latency_frozen:tb_jeq:+TEST=latency,+SEED=710,+FREEZE \
   jeq_apb_during_frozen:tb_jeq:+TEST=apb_during,+SEED=711,+FREEZE \

@@ -16,12 +16,13 @@ package bhr_jeq_tb_pkg;
   localparam int RESET_GUARD_CYCLES = 2;
   localparam int LATENCY_LIMIT = 64;
   localparam int SLOTS = 16;
-  localparam int FIFO_BEATS = 64;
+  localparam int FIFO_BEATS = 66;
+  localparam int LOSSLESS_STALL = 64;
+  localparam int REPORT_LIMIT = 32;
   localparam int TAP_WAIT_LIMIT = 200;
 
-  // Slack of the testbench: a sector's slot is freed, and the sector reported, this many cycles
-  // after its last beat has left at the latest
-  localparam int SLOT_LAG = 64;
+  // Slack of the testbench: a read must show a report this many cycles after its sector's last
+  // beat has left
   localparam int REPORT_LAG = 400;
   localparam int DRAIN_LIMIT = 200000;
 
@@ -338,8 +339,8 @@ package bhr_jeq_tb_pkg;
     int lost;
     bit modeled;
     jeq_sector_result res;
-    longint low_ref;
-    longint low_at_first;
+    bit report_known;
+    longint report_cycle;
 
     // Output side
     logic [M_TDATA_W-1:0] out_data[$];
@@ -350,6 +351,7 @@ package bhr_jeq_tb_pkg;
     int checked;
     bit closed;
     longint close_cycle;
+    bit fifo_full_seen;
     bit overflowed;
     bit reported;
     bit counted;
@@ -612,10 +614,19 @@ package bhr_jeq_tb_pkg;
     int report_index;
     longint previous_kept_first;
 
-    // Output levels
-    longint low_total;
-    longint last_low_cycle;
+    // Output levels, and a bound on the beats in the output FIFO at the start of a cycle
+    longint last_ready_low;
+    longint last_valid_low;
+    bit ready_before;
+    bit fifo_left;
+    int fifo_bound;
+    longint last_full_cycle;
     longint last_activity;
+
+    // Output stalls: first cycle, length, and whether the FIFO held at most one beat at the start
+    longint stall_first[$];
+    int stall_length[$];
+    bit stall_drained[$];
 
     // Figures
     int sectors_checked;
@@ -665,6 +676,12 @@ package bhr_jeq_tb_pkg;
       previous_kept_first = cycle;
       model.reset();
       last_activity = cycle;
+      last_ready_low = cycle;
+      last_valid_low = cycle;
+      ready_before = 1;
+      fifo_left = 0;
+      fifo_bound = 0;
+      last_full_cycle = -1;
     endfunction
 
     function int rw_slot(int addr);
@@ -743,28 +760,33 @@ package bhr_jeq_tb_pkg;
     function void first_beat(longint cycle, logic [TAG_W-1:0] user);
       jeq_sector s = new();
       int certain = 0, possible = 0;
-      longint oldest_low = low_total;
       s.seq = sectors.size();
       s.tag = user;
       s.first_cycle = cycle;
       s.gapless = 1;
       s.cfg = capture(user);
-      s.low_at_first = low_total;
 
       // Count the slots held, certainly and possibly
       foreach (sectors[i]) begin
         jeq_sector o = sectors[i];
-        if (o.lost == 2 && !(o.closed && o.close_cycle <= cycle)) certain++;
-        if (o.lost != 1 && !(o.closed && o.close_cycle < cycle - SLOT_LAG)) possible++;
-        if (o.lost != 1 && !o.closed && o.low_at_first < oldest_low) oldest_low = o.low_at_first;
+        if (o.lost == 2 && holds_slot(o, cycle, 1)) certain++;
+        if (o.lost != 1 && holds_slot(o, cycle, 0)) possible++;
       end
-      s.low_ref = oldest_low;
       if (certain >= SLOTS) s.lost = 1;
       else if (possible < SLOTS) s.lost = 2;
       else s.lost = 0;
       sectors.push_back(s);
       current_in = s;
       if (s.lost == 1) on_lost(s);
+    endfunction
+
+    // A slot is free from the cycle after the later of the closing beat's take and the report.
+    // The report's cycle is known only where a test measured it. Otherwise it lies between the
+    // cycle after the gate's last beat and REPORT_LIMIT cycles after it.
+    function bit holds_slot(jeq_sector s, longint cycle, bit surely);
+      if (!s.closed || s.close_cycle >= cycle || !s.ended) return 1;
+      if (s.report_known) return s.report_cycle >= cycle;
+      return s.end_cycle + (surely ? 1 : REPORT_LIMIT) >= cycle;
     endfunction
 
     function void on_lost(jeq_sector s);
@@ -873,17 +895,37 @@ package bhr_jeq_tb_pkg;
       if (last) begin
         s.closed = 1;
         s.close_cycle = cycle;
+        s.fifo_full_seen = last_full_cycle >= s.first_cycle;
         out_index++;
       end
       advance_model();
       compare_beats(s);
     endfunction
 
-    function void ready_level(longint cycle, bit ready);
-      if (!ready) begin
-        low_total++;
-        last_low_cycle = cycle;
+    // The FIFO holds at most one beat while the output has been ready in every cycle since valid
+    // was last low. Otherwise at most one beat enters a cycle, and a beat without tlast leaves it.
+    function void output_level(longint cycle, bit valid, bit ready, bit last);
+      bit drained = last_ready_low <= last_valid_low;
+      if (drained) fifo_bound = 1;
+      else begin
+        fifo_bound = fifo_bound + 1 - int'(fifo_left);
+        if (fifo_bound > FIFO_BEATS) fifo_bound = FIFO_BEATS;
       end
+      if (fifo_bound >= FIFO_BEATS) last_full_cycle = cycle;
+
+      // Record the stalls
+      if (!ready) begin
+        if (ready_before) begin
+          stall_first.push_back(cycle);
+          stall_length.push_back(0);
+          stall_drained.push_back(drained);
+        end
+        stall_length[$]++;
+        last_ready_low = cycle;
+      end
+      if (!valid) last_valid_low = cycle;
+      ready_before = ready;
+      fifo_left = valid && ready && !last;
     endfunction
 
     // Expected beats of a sector that did not overflow
@@ -939,8 +981,11 @@ package bhr_jeq_tb_pkg;
           error($sformatf("%s: overflow in a sector without data symbols", where));
         if (b > total)
           error($sformatf("%s: overflow closing beat after %0d data beats", where, total));
-        if (low_total - s.low_ref <= FIFO_BEATS)
-          error($sformatf("%s: overflow after only %0d stalled cycles", where, low_total - s.low_ref
+        if (!s.fifo_full_seen)
+          error($sformatf(
+                "%s: overflow, but the FIFO cannot have held %0d beats since the first beat",
+                where,
+                FIFO_BEATS
                 ));
         return;
       end
@@ -1006,7 +1051,7 @@ package bhr_jeq_tb_pkg;
     // the limit of the beat with its group's last tap sample
     function void check_latency(jeq_sector s, int b, logic [3:0] keep);
       longint out_cycle = s.out_cycle[b];
-      if (!s.gapless || last_low_cycle >= s.first_cycle) return;
+      if (!s.gapless || last_ready_low >= s.first_cycle) return;
       for (int j = 0; j < 4; j++) begin
         if (keep[j]) begin
           int g = s.res.data_group[4*b+j];
@@ -1349,6 +1394,8 @@ package bhr_jeq_tb_pkg;
     int stall_max;
     int hold_left;
     int forced[$];
+    bit script[$];
+    bit parked;
 
     function new(virtual bhr_jeq_tb_if vif, jeq_env env);
       this.vif = vif;
@@ -1364,6 +1411,17 @@ package bhr_jeq_tb_pkg;
       vif.m_axis_tready <= 1;
       forever begin
         @(negedge vif.clk_i);
+
+        // Follow a script of levels cycle by cycle, then stay low while parked
+        if (script.size() > 0) begin
+          vif.m_axis_tready <= script.pop_front();
+          continue;
+        end
+        if (parked) begin
+          vif.m_axis_tready <= 0;
+          continue;
+        end
+
         if (hold_left == 0 && forced.size() > 0) begin
           hold_left = forced.pop_front();
           env.coverage.sample_stall(hold_left);
@@ -1385,6 +1443,7 @@ package bhr_jeq_tb_pkg;
     jeq_env env;
     jeq_apb_item queue[$];
     int idle_max;
+    bit chain;
 
     function new(virtual bhr_jeq_tb_if vif, jeq_env env);
       this.vif = vif;
@@ -1397,6 +1456,7 @@ package bhr_jeq_tb_pkg;
     endfunction
 
     task run();
+      bit chained = 0;
       vif.psel <= 0;
       vif.penable <= 0;
       vif.pwrite <= 0;
@@ -1406,7 +1466,8 @@ package bhr_jeq_tb_pkg;
       vif.pprot <= 0;
       forever begin
         jeq_apb_item item;
-        @(negedge vif.clk_i);
+        if (!chained) @(negedge vif.clk_i);
+        chained = 0;
         if (queue.size() == 0) continue;
         item = queue[0];
         vif.psel <= 1;
@@ -1427,11 +1488,17 @@ package bhr_jeq_tb_pkg;
         item.slverr = vif.pslverr;
         item.complete_cycle = env.cycle;
         @(negedge vif.clk_i);
+        item.done = 1;
+        void'(queue.pop_front());
+
+        // Chained transfers go from the access phase straight to the next setup phase
+        if (chain && queue.size() > 0) begin
+          chained = 1;
+          continue;
+        end
         vif.psel <= 0;
         vif.penable <= 0;
         vif.paddr <= 12'(env.prng.next());
-        item.done = 1;
-        void'(queue.pop_front());
         repeat (env.prng.range(0, idle_max)) @(negedge vif.clk_i);
       end
     endtask
@@ -1536,7 +1603,8 @@ package bhr_jeq_tb_pkg;
       end
 
       // Symbol beats
-      scoreboard.ready_level(cycle, vif.m_axis_tready === 1'b1);
+      scoreboard.output_level(cycle, vif.m_axis_tvalid === 1'b1, vif.m_axis_tready === 1'b1,
+                              vif.m_axis_tlast === 1'b1);
       if (vif.m_axis_tvalid === 1'b1 && vif.m_axis_tready === 1'b1) begin
         scoreboard.output_beat(cycle, vif.m_axis_tdata, vif.m_axis_tkeep, vif.m_axis_tuser,
                                vif.m_axis_tlast);
@@ -1595,6 +1663,18 @@ package bhr_jeq_tb_pkg;
 
     task wait_cycles(int cycles);
       repeat (cycles) @(negedge vif.clk_i);
+    endtask
+
+    // Step to just after the falling edge that starts a cycle, where drivers can be set up for
+    // the next cycle without racing them
+    task next_cycle();
+      @(negedge vif.clk_i);
+      #1;
+    endtask
+
+    task until_cycle(longint target);
+      if (cycle >= target) scoreboard.error($sformatf("cycle %0d has already begun", target));
+      while (cycle < target) next_cycle();
     endtask
 
     task write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
@@ -1964,6 +2044,332 @@ package bhr_jeq_tb_pkg;
       end
       if (env.scoreboard.lost_seen == 0) env.scoreboard.error("no sector was lost");
       if (env.scoreboard.overflow_seen == 0) env.scoreboard.error("no sector overflowed");
+    endtask
+  endclass
+
+  // Output stalls of the longest lossless length during the data, at the lowest supported ratio,
+  // where a group is placed in nearly every cycle, and at the reset ratio
+  class jeq_test_stall_64_low_ratio extends jeq_test;
+    localparam int LowRatio = 83886;
+    localparam int DataLen = 1200;
+
+    virtual task body();
+      int offsets[] = '{100, 200, 150, 125, 175, 110};
+      int low_sectors = 4;
+      logic [31:0] data;
+      min_sectors = offsets.size();
+      env.program_common(DataLen);
+      foreach (offsets[i]) begin
+        jeq_sector s;
+        longint wait_start;
+        if (i == 0) env.write(RegRatio, LowRatio);
+        if (i == low_sectors) env.write(RegRatio, RwReset[2]);
+        env.send_plan(env.plan());
+
+        // Wait for the sector's first output beat
+        wait_start = env.cycle;
+        while (env.scoreboard.sectors.size() <= i || env.scoreboard.sectors[i].out_data.size() == 0)
+        begin
+          env.next_cycle();
+          if (env.cycle - wait_start > 5000) break;
+        end
+        if (env.scoreboard.sectors.size() <= i ||
+            env.scoreboard.sectors[i].out_data.size() == 0) begin
+          env.scoreboard.error($sformatf("sector %0d sent no beat", i));
+          break;
+        end
+        s = env.scoreboard.sectors[i];
+
+        // Stall from the given cycle after that beat
+        env.until_cycle(s.out_cycle[0] + offsets[i] - 1);
+        env.sink.hold(LOSSLESS_STALL);
+        $display("sector %0d: output stalled for %0d cycles from cycle %0d", i, LOSSLESS_STALL,
+                 env.cycle + 1);
+        env.wait_sent();
+      end
+      env.drain();
+
+      // Each stall began with the FIFO drained, at its offset, and lasted exactly the limit
+      if (env.scoreboard.stall_first.size() != offsets.size())
+        env.scoreboard.error(
+            $sformatf("%0d stalls seen, %0d made", env.scoreboard.stall_first.size(), offsets.size()
+            ));
+      foreach (env.scoreboard.stall_first[k]) begin
+        jeq_sector s;
+        if (k >= offsets.size() || k >= env.scoreboard.sectors.size()) break;
+        s = env.scoreboard.sectors[k];
+        if (env.scoreboard.stall_length[k] != LOSSLESS_STALL)
+          env.scoreboard.error($sformatf(
+                               "stall %0d lasted %0d cycles", k, env.scoreboard.stall_length[k]));
+        if (!env.scoreboard.stall_drained[k])
+          env.scoreboard.error(
+              $sformatf(
+              "stall %0d began while the output had been stalled since valid was last low", k));
+        if (s.out_cycle.size() == 0 || env.scoreboard.stall_first[k] - s.out_cycle[0] != offsets[k])
+          env.scoreboard.error($sformatf(
+                               "stall %0d did not begin %0d cycles into the data", k, offsets[k]));
+      end
+
+      // Every sector found its mark and delivered every data symbol without a flag
+      foreach (offsets[k]) begin
+        jeq_sector s;
+        logic [2:0] flags;
+        expect_found(k);
+        if (k >= env.scoreboard.sectors.size()) break;
+        s = env.scoreboard.sectors[k];
+        flags = s.out_user.size() > 0 ? s.out_user[$][6:4] : 3'b000;
+        if (!s.modeled || !s.closed || s.overflowed || s.res.data.size() != DataLen ||
+            s.out_data.size() != DataLen / 4 || flags != 0)
+          env.scoreboard.error($sformatf(
+                               "sector %0d: %0d beats with flags %b, %0d without a flag expected",
+                               k,
+                               s.out_data.size(),
+                               flags,
+                               DataLen / 4
+                               ));
+      end
+      env.read(RegOverflowCount, data);
+      if (data != 0) env.scoreboard.error($sformatf("OVERFLOW_COUNT is %0d", data));
+      env.read(RegStatus, data);
+      if (data[StatusOverflow]) env.scoreboard.error("STATUS.OVERFLOW is set");
+    endtask
+  endclass
+
+  // A slot freed by the take of its sector's closing beat, when every sector was reported first
+  class jeq_test_slot_free_taken_last extends jeq_test;
+    localparam int ReportWait = 60;
+
+    // Sixteen one-beat gates back to back behind a parked output, the output ready in one cycle
+    // X only, ReportWait cycles after the last gate, and a one-beat gate whose first beat comes
+    // in X + after
+    task scenario(int after, bit expect_lost);
+      jeq_stim   probe;
+      jeq_sector s;
+      longint start, take;
+      logic [31:0] data;
+      int last_tag;
+      $display("scenario: first beat %0d cycles after the take of the oldest closing beat", after);
+      env.apply_reset(3);
+      env.program_common();
+
+      // Queue the gates and the output levels from the next cycle on
+      env.next_cycle();
+      start = env.cycle;
+      take  = start + SLOTS + ReportWait;
+      for (int i = 0; i < SLOTS; i++) env.send_noise(1);
+      last_tag = (env.next_tag + 15) % 16;
+      probe = jeq_channel::noise_gate(env.take_tag(), 1, env.prng);
+      probe.gap_before[0] = ReportWait - 1 + after;
+      env.send(probe);
+      repeat (take - start - 1) env.sink.script.push_back(0);
+      env.sink.script.push_back(1);
+      env.sink.parked = 1;
+
+      // Every gate has been reported well before X
+      env.until_cycle(start + SLOTS + 40);
+      env.read(RegLastTag, data);
+      if (data != (32'h100 | 32'(last_tag)))
+        env.scoreboard.error(
+            $sformatf("LAST_TAG 0x%03h before X, the last gate has tag %0d", data, last_tag));
+      env.read(RegTruncatedCount, data);
+      if (data != SLOTS)
+        env.scoreboard.error($sformatf("TRUNCATED_COUNT %0d before X, %0d gates sent", data, SLOTS
+                             ));
+      if (env.cycle >= take) env.scoreboard.error("the reads of the reports ran into X");
+
+      // The oldest closing beat left in X alone, and the probe came when planned
+      env.until_cycle(take + 3);
+      if (env.scoreboard.sectors.size() != SLOTS + 1) begin
+        env.scoreboard.error($sformatf("%0d sectors started", env.scoreboard.sectors.size()));
+        return;
+      end
+      s = env.scoreboard.sectors[0];
+      if (s.out_cycle.size() != 1 || s.out_cycle[0] != take)
+        env.scoreboard.error($sformatf(
+                             "the oldest sector's closing beat was not taken in cycle %0d", take));
+      for (int i = 1; i < SLOTS; i++) begin
+        if (env.scoreboard.sectors[i].out_data.size() != 0)
+          env.scoreboard.error($sformatf("sector %0d left while the output was parked", i));
+      end
+      s = env.scoreboard.sectors[SLOTS];
+      if (s.first_cycle != take + after)
+        env.scoreboard.error($sformatf(
+                             "the probe came in cycle %0d, not %0d", s.first_cycle, take + after));
+
+      // Release the output, then check the probe's fate at the ports
+      env.sink.parked = 0;
+      env.drain();
+      env.read(RegLostCount, data);
+      if (data != 32'(expect_lost))
+        env.scoreboard.error($sformatf("LOST_COUNT %0d, expected %0d", data, expect_lost));
+      env.read(RegStatus, data);
+      if (data[StatusLost] != expect_lost)
+        env.scoreboard.error($sformatf(
+                             "STATUS.LOST %0d, expected %0d", data[StatusLost], expect_lost));
+      env.read(RegSectorCount, data);
+      if (data != SLOTS + 1)
+        env.scoreboard.error($sformatf("SECTOR_COUNT %0d, expected %0d", data, SLOTS + 1));
+      if (expect_lost && (s.lost != 1 || s.out_data.size() != 0))
+        env.scoreboard.error("the probe that came while sixteen slots were held was not lost");
+      if (!expect_lost && (s.lost != 2 || !s.closed))
+        env.scoreboard.error("the probe that came after the take was not processed");
+    endtask
+
+    virtual task body();
+      min_sectors = 2 * SLOTS + 1;
+      scenario(1, 0);
+      scenario(0, 1);
+    endtask
+  endclass
+
+  // A slot freed by its sector's report, when its closing beat was taken first
+  class jeq_test_slot_free_report_last extends jeq_test;
+    localparam int DataLen = 16;
+    localparam int Polls = 24;
+    jeq_stim sector_stim;
+    int report_offset;
+
+    // One run from reset: a sector whose data field ends early, its output taken while the gate
+    // runs on, fifteen one-beat gates right behind it with the output parked from the gate's last
+    // beat, and a one-beat probe probe_at cycles after the sector's first beat (none when 0).
+    // LAST_TAG is read in every other cycle from poll_at cycles after that first beat, and the
+    // reads before the report return the reset value.
+    task scenario(int probe_at, int poll_at, int polls, bit expect_lost, output int last_old,
+                  output int first_new);
+      jeq_stim probe;
+      jeq_apb_item items[$];
+      jeq_sector s;
+      longint start, first, gate_end;
+      logic [31:0] data;
+      int beats = sector_stim.beats();
+      last_old  = -1;
+      first_new = -1;
+      $display("scenario: probe %0d, reads from %0d cycles after the first beat", probe_at,
+               poll_at);
+      env.apply_reset(3);
+      env.program_common(DataLen);
+
+      // Queue the sector, the gates, the probe and the output levels from the next cycle on
+      env.next_cycle();
+      start = env.cycle;
+      first = start + 1;
+      gate_end = first + beats - 1;
+      env.send(sector_stim);
+      for (int i = 0; i < SLOTS - 1; i++) env.send_noise(1);
+      if (probe_at > 0) begin
+        probe = jeq_channel::noise_gate(env.take_tag(), 1, env.prng);
+        probe.gap_before[0] = int'(first + probe_at - gate_end - SLOTS);
+        env.send(probe);
+      end
+      repeat (gate_end - 1 - start) env.sink.script.push_back(1);
+      env.sink.parked = 1;
+
+      // Give the scoreboard the report's cycle once it has been measured
+      env.until_cycle(first + 1);
+      s = env.scoreboard.sectors.size() > 0 ? env.scoreboard.sectors[0] : null;
+      if (env.scoreboard.sectors.size() != 1 || s.first_cycle != first) begin
+        env.scoreboard.error("the sector did not start when planned");
+        return;
+      end
+      if (report_offset > 0) begin
+        s.report_known = 1;
+        s.report_cycle = first + report_offset;
+      end
+
+      // Read LAST_TAG in every other cycle
+      env.until_cycle(first + poll_at - 2);
+      env.apb.chain = 1;
+      for (int i = 0; i < polls; i++) items.push_back(env.apb.post(0, RegLastTag, 0));
+      while (!items[$].done) env.next_cycle();
+      env.apb.chain = 0;
+      foreach (items[i]) begin
+        int offset = int'(items[i].complete_cycle - first);
+        bit shown = items[i].rdata[8];
+        if (offset != poll_at + 2 * i)
+          env.scoreboard.error($sformatf(
+                               "read %0d completed %0d cycles after the first beat, not %0d",
+                               i,
+                               offset,
+                               poll_at + 2 * i
+                               ));
+        if (!shown) last_old = offset;
+        if (shown && first_new < 0) first_new = offset;
+        if (report_offset > 0 && shown != (offset > report_offset))
+          env.scoreboard.error($sformatf(
+                               "LAST_TAG %0s the report %0d cycles after the first beat",
+                               shown ? "shows" : "does not show",
+                               offset
+                               ));
+      end
+
+      // The sector's output was taken before the gate ended
+      s = env.scoreboard.sectors[0];
+      if (!s.closed || s.close_cycle >= gate_end)
+        env.scoreboard.error("the sector's last output beat was not taken before its gate ended");
+      if (probe_at > 0) begin
+        while (env.cycle < first + probe_at + 2) env.next_cycle();
+        if (env.scoreboard.sectors.size() != SLOTS + 1 ||
+            env.scoreboard.sectors[SLOTS].first_cycle != first + probe_at)
+          env.scoreboard.error("the probe did not come when planned");
+      end
+
+      // Release the output and check the probe's fate at the ports
+      env.sink.parked = 0;
+      env.drain();
+      expect_found(0);
+      if (probe_at > 0) begin
+        s = env.scoreboard.sectors[SLOTS];
+        env.read(RegLostCount, data);
+        if (data != 32'(expect_lost))
+          env.scoreboard.error($sformatf("LOST_COUNT %0d, expected %0d", data, expect_lost));
+        env.read(RegStatus, data);
+        if (data[StatusLost] != expect_lost)
+          env.scoreboard.error($sformatf(
+                               "STATUS.LOST %0d, expected %0d", data[StatusLost], expect_lost));
+        if (expect_lost && (s.lost != 1 || s.out_data.size() != 0))
+          env.scoreboard.error("the probe in the cycle of the report was not lost");
+        if (!expect_lost && (s.lost != 2 || !s.closed))
+          env.scoreboard.error("the probe in the cycle after the report was not processed");
+      end
+    endtask
+
+    virtual task body();
+      jeq_plan p;
+      int old_even, new_even, old_odd, new_odd, beats, unused_old, unused_new;
+      min_sectors = 4 * SLOTS;
+      env.program_common(DataLen);
+      p = env.plan();
+      p.data_bits = 400;
+      sector_stim = jeq_channel::write(p, env.prng);
+      beats = sector_stim.beats();
+
+      // Find the report's cycle from reads in even and then in odd cycles
+      report_offset = 0;
+      scenario(0, beats, Polls, 0, old_even, new_even);
+      scenario(0, beats + 1, Polls, 0, old_odd, new_odd);
+      report_offset = old_even > old_odd ? old_even : old_odd;
+      if ((new_even < new_odd ? new_even : new_odd) != report_offset + 1 || report_offset < 0) begin
+        env.scoreboard.error($sformatf(
+                             "no single report cycle: last old %0d and %0d, first new %0d and %0d",
+                             old_even,
+                             old_odd,
+                             new_even,
+                             new_odd
+                             ));
+        return;
+      end
+      $display("report %0d cycles after the first beat, %0d after the gate's last beat",
+               report_offset, report_offset - (beats - 1));
+      if (report_offset > beats - 1 + REPORT_LIMIT)
+        env.scoreboard.error("the report came later than the specification allows");
+      if (report_offset < beats - 1 + SLOTS) begin
+        env.scoreboard.error("the report came too soon for fifteen one-beat gates before it");
+        return;
+      end
+
+      // A first beat in the report's cycle is lost, and one in the next cycle takes the slot
+      scenario(report_offset, report_offset - 2, 3, 1, unused_old, unused_new);
+      scenario(report_offset + 1, report_offset - 1, 3, 0, unused_old, unused_new);
     endtask
   endclass
 
@@ -2390,6 +2796,9 @@ package bhr_jeq_tb_pkg;
       jeq_test_ratio_ends ratio_ends;
       jeq_test_skew skew;
       jeq_test_stall_lost stall_lost;
+      jeq_test_stall_64_low_ratio stall_64_low_ratio;
+      jeq_test_slot_free_taken_last slot_free_taken_last;
+      jeq_test_slot_free_report_last slot_free_report_last;
       jeq_test_back_to_back back_to_back;
       jeq_test_latency latency;
       jeq_test_apb_during apb_during;
@@ -2432,6 +2841,18 @@ package bhr_jeq_tb_pkg;
         "stall_lost": begin
           stall_lost = new();
           return stall_lost;
+        end
+        "stall_64_low_ratio": begin
+          stall_64_low_ratio = new();
+          return stall_64_low_ratio;
+        end
+        "slot_free_taken_last": begin
+          slot_free_taken_last = new();
+          return slot_free_taken_last;
+        end
+        "slot_free_report_last": begin
+          slot_free_report_last = new();
+          return slot_free_report_last;
         end
         "back_to_back": begin
           back_to_back = new();
