@@ -33,8 +33,8 @@ The scoreboard builds each sector from the beats the block took, and captures th
 
 Outcomes that depend on cycles are checked by rules:
 
-* Lost sectors. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat has not left) and those that may hold one (their last beat left less than 64 cycles ago). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. The output sequence must be the input sequence without the lost sectors.
-* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The output must have been stalled for more than 64 cycles since the first beat of the oldest sector in flight.
+* Lost sectors. A slot is free from the cycle after the later of two events, the take of the sector's last output beat and its report. The report's cycle is not visible at the ports, but it falls after the gate's last beat and at most 32 cycles after it. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat is taken in that cycle or later, or their gate ended in the cycle before) and those that may hold one (their last beat is taken in that cycle or later, or their gate ended 32 cycles before or less). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. A test that has measured a report's cycle gives it to the scoreboard, which then decides exactly. The output sequence must be the input sequence without the lost sectors.
+* Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The scoreboard keeps a bound on the beats in the 66-beat output FIFO. The bound is one in every cycle before which the output has been ready since ``m_axis_tvalid_o`` was last low. In other cycles it grows by one, less one for a beat without ``tlast`` that left in the cycle before, and stops at 66. An overflow is accepted only when the bound reached 66 after the sector's first beat.
 * Reports. A report's cycle is not visible at the ports, so a read of a counter, ``STATUS`` or a readout must match the register state after some number of the reports that can have happened, in order. A report must have happened 400 cycles after its sector's last beat left. ``SECTOR_COUNT``, ``LOST_COUNT`` and ``STATUS.LOST`` change at first beats and are checked to the cycle, including a clear in the same cycle.
 * Taps. A ``TAP`` read is compared when no sector is in flight, with the taps the model holds for the next sector.
 * Latency. With the output ready since the sector's first beat and the gate arriving beat after beat, every data symbol must leave within 64 cycles of the beat that carried its group's last tap sample. The closing beat of a cut gate is measured from the gate's last beat when that is later.
@@ -74,6 +74,12 @@ Tests
      - Integer skew 63 on either reader, fractional skew alone, mixed skews and the largest of all three.
    * - ``jeq_stall_lost``
      - Output stalls of 1, 8, 63, 64, 65, 66, 200 and 3,000 cycles during the data, with one-beat gates arriving meanwhile. At least one sector must be lost and one must overflow.
+   * - ``jeq_stall_64_low_ratio``
+     - Six sectors of 1,200 data symbols, four at ``RATIO`` 83,886 (1.005 samples a symbol) and two at the reset ratio, with the output ready but for one stall of exactly 64 cycles in each. Each stall begins 100 to 200 cycles after the sector's first output beat, while the output has been ready since ``m_axis_tvalid_o`` was last low. No sector may overflow, and every data symbol must leave.
+   * - ``jeq_slot_free_taken_last``
+     - Sixteen one-beat gates back to back behind a stalled output, every one reported (``LAST_TAG`` and ``TRUNCATED_COUNT`` read 40 cycles after the last gate), then the output ready in one cycle X, 60 cycles after the last gate, in which the oldest sector's beat is taken. A one-beat gate in X + 1 must be processed. After a reset, the same with the gate in X, which must be lost.
+   * - ``jeq_slot_free_report_last``
+     - A sector with ``DATA_LEN`` 16 whose output is taken while its gate runs on, then fifteen one-beat gates behind it with the output stalled. The report's cycle is measured on two replays from reset, with ``LAST_TAG`` read in every even and then every odd cycle after the gate's end. A read in the report's cycle returns the value before the report, so the report is the last cycle whose read shows none. On two more replays, a one-beat gate in the report's cycle must be lost and one in the cycle after it must be processed.
    * - ``jeq_back_to_back``
      - Six sectors without gaps, with a beat taken in every cycle (measured) and the latency of every symbol.
    * - ``jeq_latency``
