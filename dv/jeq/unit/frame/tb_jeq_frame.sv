@@ -8,7 +8,6 @@ module tb_jeq_frame;
 
   localparam time ClockPeriod = 1.562ns;
   localparam int ResetCycles = 4;
-  localparam int FreeLatency = 20;
   localparam int WatchdogCycles = 2_000_000;
   localparam longint SseMax = 64'hFFFF_FFFF;
 
@@ -168,7 +167,8 @@ module tb_jeq_frame;
   int miss_sectors;
   int truncated_sectors;
   int saturated_sectors;
-  int done_history[$];
+  int takes_seen;
+  bit slots_checked;
   bit driving_done;
 
   bhr_jeq_frame u_frame (
@@ -592,22 +592,17 @@ module tb_jeq_frame;
   end
 
   // Check that slots are free exactly while fewer than sixteen sectors hold one
-  // A sector holds its slot until both its closing beat and its report have passed, and the
-  // slot may come back up to FreeLatency cycles later.
+  // A sector holds its slot up to the cycle in which the later of its closing beat's take and its
+  // report comes. Both counts change only at rising edges, so the falling edge sees them settled.
   always @(posedge clk_i) begin
-    if (rst_ni) begin
-      done_history.push_back(done_sectors);
-      if (done_history.size() > FreeLatency) void'(done_history.pop_front());
-      if (slot_free && taken_sectors - done_sectors >= SLOTS) begin
-        fail($sformatf("slot free while %0d sectors hold slots", taken_sectors - done_sectors));
-      end
-      if (!slot_free && taken_sectors - done_history[0] < SLOTS) begin
-        fail($sformatf(
-             "no slot free while %0d sectors held slots %0d cycles ago",
-             taken_sectors - done_history[0],
-             FreeLatency
-             ));
-      end
+    if (rst_ni && take) takes_seen++;
+    slots_checked <= rst_ni;
+  end
+
+  always @(negedge clk_i) begin
+    if (slots_checked && slot_free !== (takes_seen - done_sectors < SLOTS)) begin
+      fail($sformatf(
+           "slot_free %b while %0d sectors hold slots", slot_free, takes_seen - done_sectors));
     end
   end
 
