@@ -469,7 +469,7 @@ Settings
 
 The reset of a unit laid out alone arrives on ``rst_ni`` from the synchronizer of the top and is timed as an input. Its net gets buffers in layout like any other, and its recovery and removal checks count in the slack below.
 
-Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 240 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers (673 ends missed hold before repair). With the default allowance, hold repair stopped after 734 buffers and the layout missed hold by 20.2 ps at WC and 5.4 ps at BC. The second repair after the clock tree adds the rest, which is why the layout of this unit has more than twice the cells of its netlist. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
+Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 256 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers (673 ends missed hold before repair). With the default allowance, hold repair stopped after 734 buffers and the layout missed hold by 20.2 ps at WC and 5.4 ps at BC. The second repair after the clock tree adds the rest, which is why the layout of this unit has more than twice the cells of its netlist. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
 
 Layouts in parts
 ~~~~~~~~~~~~~~~~

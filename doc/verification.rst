@@ -810,7 +810,7 @@ Two of the build errors, p630 and p633, change constants of ``bhr_bmu_pattern``.
      - ``min4`` then returns the other of two equal inputs. The sixth compare (``a_c``) changes the result and is killed
    * - p934 to p937
      - Both compares and both limit values of ext in ``bhr_lane_llr``
-     - The limit is never reached. For one bit, abs(min1 - min0) is at most one branch cost, C + A, plus the spread of beta, 4 (C + A). So abs(APP) is at most 20,475 and abs(ext) at most 22,523, below 32,767
+     - The limit is never reached. For one bit, abs(min1 - min0) is at most one branch cost, C + L + A, plus the spread of beta, 4 (C + L). So abs(APP) is at most 27,638 and abs(ext) at most 29,686, below 32,767
    * - p957
      - Default of ``llr_d`` in ``bhr_lane_llr``
      - Every field of ``llr_d`` is assigned after its default
