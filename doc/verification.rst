@@ -747,7 +747,7 @@ No row has been run under Verilator. A row shown equivalent by reasoning has bee
 BMU and lane
 ~~~~~~~~~~~~
 
-The BMU and the lane were probed on their present RTL, with the lane's step control and alpha buffer in ``bhr_lane_ctrl``. Every mutant ran its unit's own tests first (``--limit 0``, 382 mutants in 1,779 s), and those left alive then ran the three top-level tests named first for the unit (``--go-on --limit 3``): ``smoke``, ``apriori_extremes`` and ``erasure_bursts`` for the BMU, and ``first_after_reset``, ``reset_mid_traffic`` and ``smoke`` for the lane. No other top-level test was run on them.
+The BMU and the lane were probed with the lane's step control and alpha buffer in ``bhr_lane_ctrl``, on their RTL with 15-bit metrics and the cost cap on the sum of the quadratic and log terms. When the cap moved to the quadratic term alone, the rows of the 13 lines that the change removed left the table (12 killed and p704, equivalent), and the others follow their lines. The probe has not been run again on these units since. Every mutant ran its unit's own tests first (``--limit 0``, 382 mutants in 1,779 s), and those left alive then ran the three top-level tests named first for the unit (``--go-on --limit 3``): ``smoke``, ``apriori_extremes`` and ``erasure_bursts`` for the BMU, and ``first_after_reset``, ``reset_mid_traffic`` and ``smoke`` for the lane. No other top-level test was run on them.
 
 .. list-table::
    :header-rows: 1
@@ -763,12 +763,12 @@ The BMU and the lane were probed on their present RTL, with the lane's step cont
      - Survived, listed
      - Alive or not decided
    * - ``bhr_bmu``
-     - 140
-     - 129
+     - 127
+     - 117
      - 0
      - 3
      - 0
-     - 8
+     - 7
      - 0
      - 0
    * - ``bhr_lane``
@@ -781,16 +781,16 @@ The BMU and the lane were probed on their present RTL, with the lane's step cont
      - 0
      - 0
    * - Total
-     - 382
-     - 321
+     - 369
+     - 309
      - 0
      - 7
      - 0
-     - 54
+     - 53
      - 0
      - 0
 
-Two of the build errors, p630 and p633, change constants of ``bhr_bmu_pattern``. An elaboration check of the module stops the first, and elaboration of the second does not finish within the time limit. ``bmu_corners`` killed all 129 killed mutants of the BMU and ``lane_reset`` 191 of the 192 of the lane, because the probe tries the fastest unit test first. No mutant that the unit tests left alive was killed by the three top-level tests, and every one of them is equivalent for one of the reasons below. The earlier probe of these units, on their RTL before the BMU was pipelined, found the same kinds.
+Two of the build errors, p630 and p633, change constants of ``bhr_bmu_pattern``. An elaboration check of the module stops the first, and elaboration of the second does not finish within the time limit. ``bmu_corners`` killed all 117 killed mutants of the BMU and ``lane_reset`` 191 of the 192 of the lane, because the probe tries the fastest unit test first. No mutant that the unit tests left alive was killed by the three top-level tests, and every one of them is equivalent for one of the reasons below. The earlier probe of these units, on their RTL before the BMU was pipelined, found the same kinds.
 
 .. list-table:: Equivalent mutants of the BMU and lane
    :header-rows: 1
@@ -802,9 +802,9 @@ Two of the build errors, p630 and p633, change constants of ``bhr_bmu_pattern``.
    * - p592, p593, p595, p917
      - Every stage inverted in the parity, flat and a-priori delays of ``bhr_bmu`` and the ``apri_q`` delay of ``bhr_lane_llr``
      - The stages that are read (parity 4 and 6, flat 8, a-priori 5, ``apri_q`` 4) sit behind an even number of inversions
-   * - p605, p606, p609, p704, p939, p958, p960, p964
-     - ``>`` made ``>=`` or ``<`` made ``<=`` in ``prior_positive_d``, ``prior_negative_d`` and the ``APRI_CAP`` compare of ``bhr_bmu``, the cost cap of ``bhr_bmu_pattern``, and the limits of magnitude, LLR and APP magnitude in ``bhr_lane_llr``
-     - The compare changes only when both sides are equal, and then both branches give the same value. A zero lambda has a zero term, a product at ``APRI_CAP`` or a cost at C is its own cap, and a value at a limit is the limit
+   * - p605, p606, p609, p939, p958, p960, p964
+     - ``>`` made ``>=`` or ``<`` made ``<=`` in ``prior_positive_d``, ``prior_negative_d`` and the ``APRI_CAP`` compare of ``bhr_bmu``, and the limits of magnitude, LLR and APP magnitude in ``bhr_lane_llr``
+     - The compare changes only when both sides are equal, and then both branches give the same value. A zero lambda has a zero term, a product at ``APRI_CAP`` is its own cap, and a value at a limit is the limit
    * - p895, p897 to p900
      - Five compares of ``min4`` in ``bhr_lane_llr``
      - ``min4`` then returns the other of two equal inputs. The sixth compare (``a_c``) changes the result and is killed
