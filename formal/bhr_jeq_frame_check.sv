@@ -219,6 +219,23 @@ module bhr_jeq_frame_check
     last_q <= m_axis_tlast_o;
   end
 
+  // Follow the output's run of ready cycles since it was last empty
+  localparam int unsigned QueueLevelWidth = $clog2(OUT_FIFO_DEPTH + 1);
+
+  logic ready_run_q;
+  logic [QueueLevelWidth-1:0] queue_level;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_run_q <= 1'b1;
+    end else begin
+      ready_run_q <= !m_axis_tvalid_o || ready_run_q && m_axis_tready_i;
+    end
+  end
+
+  // Read the data queue's level through the hierarchy, because the unit has no port for it
+  assign queue_level = u_frame.u_out.u_data_fifo.count_q;
+
   // Name the checks
   logic beat_held;
   logic beat_owed;
@@ -226,6 +243,7 @@ module bhr_jeq_frame_check
   logic beat_whole;
   logic sector_count;
   logic no_overflow;
+  logic steady_queue;
 
   assign beat_held = !stalled_q || m_axis_tvalid_o && m_axis_tdata_o == data_q &&
       m_axis_tkeep_o == keep_q && m_axis_tuser_o == user_q && m_axis_tlast_o == last_q;
@@ -235,6 +253,7 @@ module bhr_jeq_frame_check
   assign sector_count = !(m_axis_tvalid_o && m_axis_tlast_o) ||
       (flags == '0 ? out_symbols == programmed : out_symbols <= programmed);
   assign no_overflow = !HeldReady || !m_axis_tvalid_o || !flags.overflow;
+  assign steady_queue = !ready_run_q && m_axis_tvalid_o || queue_level <= QueueLevelWidth'(1);
 
   // Report the kinds of sector to a testbench
   assign full_sector_o = taken && m_axis_tlast_o && flags == '0;
@@ -276,6 +295,7 @@ module bhr_jeq_frame_check
       assert (beat_whole);
       assert (sector_count);
       assert (no_overflow);
+      assert (steady_queue);
     end
   end
 
@@ -295,6 +315,7 @@ module bhr_jeq_frame_check
   `BHR_ASSERT(BeatWhole_A, beat_whole)
   `BHR_ASSERT(SectorCount_A, sector_count)
   `BHR_ASSERT(NoOverflow_A, no_overflow)
+  `BHR_ASSERT(SteadyQueue_A, steady_queue)
 `endif
 
 endmodule

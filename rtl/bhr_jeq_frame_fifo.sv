@@ -64,18 +64,7 @@ module bhr_jeq_frame_fifo #(
 
   assign valid_o = (count_q != '0);
   assign full_o  = (count_q == CountWidth'(DEPTH));
-
-  // Read the head through a decode of the pointer
-  // A depth that is not a power of two leaves pointer values without an entry, and a plain
-  // index would let synthesis give them any value. The decode reads 0 there.
-  always_comb begin
-    data_o = '0;
-    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-      if (read_ptr_q == PtrWidth'(entry)) begin
-        data_o = data_o | mem_q[entry];
-      end
-    end
-  end
+  assign data_o  = mem_q[read_ptr_q];
 
   // Check bounds
   `BHR_ASSERT_INIT(DepthPositive_A, DEPTH > 0)

@@ -23,7 +23,7 @@ What is proved
      - window of 32 samples, reader delays up to 3
      - bounded, depth 10
    * - ``jeq_frame_stall_bmc``
-     - Every output beat belongs to the oldest sector without its last beat, every beat but the last has four symbols and no flag, the output holds while stalled, and a sector without a flag delivers exactly its programmed symbol count (at most that count with a flag)
+     - Every output beat belongs to the oldest sector without its last beat, every beat but the last has four symbols and no flag, the output holds while stalled, a sector without a flag delivers exactly its programmed symbol count (at most that count with a flag), and the data queue holds at most one beat while the output has been ready in every cycle since it was last empty
      - reduced (see below)
      - bounded, depth 17
    * - ``jeq_frame_ready_bmc``
@@ -74,7 +74,7 @@ Framing
      - free
      - 0
 
-The FIFO of the ready task keeps four beats because the FIFO counts as full while its last beat leaves, so a FIFO of one beat overflows under a group a cycle even when the output is always ready. The counts proved do not depend on the symbol values, and the simulation harness runs the full sizes with free values, programmed marks and output stalls of up to 3,000 cycles.
+The FIFO of the ready task keeps four beats because the FIFO counts as full while its last beat leaves, so a FIFO of one beat overflows under a group a cycle even when the output is always ready. A FIFO of one beat never holds two, so only the ready task gives the bound on the data queue's level, which the harness reads inside the unit. The counts proved do not depend on the symbol values, and the simulation harness runs the full sizes with free values, programmed marks and output stalls of up to 3,000 cycles.
 
 Known limits
 ------------

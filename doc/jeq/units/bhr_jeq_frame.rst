@@ -107,7 +107,7 @@ The data symbols of a sector are contiguous, so each record holds them in lanes 
 
 The sector closes at the first record after its last data symbol, or at its end record when data is missing. A close therefore never forms a beat of its own, and each cycle pushes at most one data beat and one closing beat. The closing beat is the leftover symbols with their lanes in ``tkeep``, or else the held-back beat with all four lanes, or else a beat with ``tkeep`` 0, and it carries the flags. It goes to the closing queue, which has one entry a slot and so never fills.
 
-A data beat that finds the data queue full sets the sector's overflow. It and every later beat of the sector are dropped, and the closing beat then has ``tkeep`` 0 and the ``OVERFLOW`` flag. The data queue is full at 66 beats, without regard to a pop in the same cycle. While the output has been ready in every cycle since it was last empty, the queue holds at most one beat, because at most one beat enters it a cycle and the output register takes one a cycle. A stall of 64 cycles that starts then fills it to 65 at most, so its last beat still finds room.
+A data beat that finds the data queue full sets the sector's overflow. It and every later beat of the sector are dropped, and the closing beat then has ``tkeep`` 0 and the ``OVERFLOW`` flag. The data queue is full at 66 beats, without regard to a pop in the same cycle. While the output has been ready in every cycle since it was last empty, the queue holds at most one beat. At most one beat enters it a cycle and the output register takes one a cycle, and a closing beat that goes out ahead of the queue has left before the next sector's first data beat arrives, which is at least 28 groups into that sector. A stall of 64 cycles that starts then fills it to 65 at most, so its last beat still finds room.
 
 The output register takes the head of the data queue when its slot is that of the closing queue's head, or when the closing queue is empty, and the head of the closing queue otherwise. The data queue's head always belongs to the sector of the oldest closing beat or to a later one, so this keeps the order of the beats. The register loads when it is empty or its beat is taken.
 
