@@ -366,11 +366,11 @@ Latency in the top-level tests
 
 Every top-level test runs a latency check, ``bhr_progress_check`` in ``dv/tb``, which ``tb_top`` binds into ``bhr_ddnp``. It records the cycle in which each input beat is accepted and counts the output beats, which leave in input order, so every beat is checked while it is the oldest beat inside the block. ``LatencyBound_A`` fails when that beat has been inside for more than 320 cycles, the specification's limit, unless one of these excuses it:
 
-- ``m_axis_tready_i`` was low in a cycle since the beat was accepted;
+- ``m_axis_tready_i`` was low in a cycle since the block last held no beat before the beat was accepted;
 - ``s_axis_tvalid_i`` was low in a cycle after the beat and before the last beat of its sector was accepted, since the window of the beat cannot start without the rest of its input;
 - an initialization pass ran (``init_busy`` high) in such a cycle, since the pass refuses input by design.
 
-The check also fails when an output beat comes without an input beat and when more than 8192 beats are inside. It ends by printing how many beats it held to the limit and the longest latency among them. It stayed quiet in all 42 tests of ``dv/tests.mk`` under ``make test``. The longest latency it held was 304 cycles, in ``stall_finding1``, for a beat accepted soon after an output stall ended, when the merge still held earlier windows. Short sectors reached 274 cycles (``smoke``, ``sector_lengths``), and ``throughput`` 242. To see that it fires, ``formal/progress_plants.tsv`` lists a deliberate test bug, which the mutant runner applies to a copy of the RTL (``python3 dv/mutants/run.py --table formal/progress_plants.tsv --units bhr_ingress_sched --sim SIM``, with the simulator that ``make`` uses as ``SIM``). It starts each lane with one merge credit instead of three, which delays the slots without changing any LLR, and ``LatencyBound_A`` failed in ``smoke`` on beat 326 after 321 cycles.
+The check also fails when an output beat comes without an input beat and when more than 8192 beats are inside. It ends by printing how many beats it held to the limit and the longest latency among them. In ``make test`` the longest latency it held was 304 cycles, in ``stall_finding1``, for a beat accepted after the block had emptied behind an output stall, when the merge still held earlier windows. Short sectors reached 274 cycles (``smoke``, ``sector_lengths``), and ``throughput`` 242. The tests whose output stalls while input keeps coming (``buffers_ahead``, ``stall_random``, ``random_a``, ``random_b``, ``apb_during_sector`` and the regression) never let the block empty after their first stall, so they hold no beat to the limit. To see that it fires, ``formal/progress_plants.tsv`` lists a deliberate test bug, which the mutant runner applies to a copy of the RTL (``python3 dv/mutants/run.py --table formal/progress_plants.tsv --units bhr_ingress_sched --sim SIM``, with the simulator that ``make`` uses as ``SIM``). It starts each lane with one merge credit instead of three, which delays the slots without changing any LLR, and ``LatencyBound_A`` failed in ``smoke`` on beat 326 after 321 cycles.
 
 Simulation of the same properties
 ---------------------------------

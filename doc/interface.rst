@@ -729,4 +729,6 @@ Throughput and latency
 
 With ``m_axis_tready_i`` held high and input offered every cycle, a 40,960-bit sector is accepted in at most 20,576 cycles, counted from its first beat to the first beat of the next sector, and every LLR leaves within 320 cycles of the beat that carried its sample. Every sector costs three window periods (96 cycles) of schedule on top of its beats, and a short sector costs at least four window periods in all.
 
+Held high means since the block last held no beat whose LLR had not left. During an output stall the block goes on taking input until its sample store is full, and when input is then offered every cycle, the beats inside stay as many as the stall left, so a beat can take longer than 320 cycles (322 have been seen) until the block has emptied once.
+
 A commanded initialization pass (``CMD.INIT``) refuses input for its whole length (``INIT_DRAIN`` plus 66 cycles, 106 in all), so a window that is open when the pass starts cannot fill, and the limit of 320 cycles does not hold for the beats of a sector during which a pass runs, restarts included. It holds again from the first sector that starts after the pass has ended.

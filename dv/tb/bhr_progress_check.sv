@@ -16,9 +16,9 @@ module bhr_progress_check #(
     input logic init_busy
 );
 
-  // The limit holds for a beat while the output has been ready in every cycle since the beat
-  // came in, and the input has been offered in every cycle from the beat to the end of its
-  // sector. A beat that missed either is excused, and so is a beat whose sector an
+  // The limit holds for a beat while the output has been ready in every cycle since the block
+  // last held no beat, and the input has been offered in every cycle from the beat to the end of
+  // its sector. A beat that missed either is excused, and so is a beat whose sector an
   // initialization pass held, since the pass refuses input by design. Beats leave in order, so
   // every beat is checked while it is the oldest one inside.
   longint cycle_q;
@@ -30,6 +30,7 @@ module bhr_progress_check #(
   longint sector_q;
   logic open_q;
   longint ready_from_q;
+  logic stalled_q;
   longint longest_q;
   longint checked_q;
   longint total_q;
@@ -60,6 +61,7 @@ module bhr_progress_check #(
       in_count_q <= 0;
       out_count_q <= 0;
       ready_from_q <= 0;
+      stalled_q <= 1'b0;
       open_q <= 1'b0;
     end else begin
       cycle_q <= cycle_q + 1;
@@ -81,9 +83,11 @@ module bhr_progress_check #(
       if (transfer) begin
         out_count_q <= out_count_q + 1;
       end
-      if (!m_axis_tready_i) begin
+      // Excuse the beats that arrive behind the backlog of a stall, until the block has emptied
+      if (!m_axis_tready_i || stalled_q && pending) begin
         ready_from_q <= in_count_q + longint'(accept);
       end
+      stalled_q <= !m_axis_tready_i || stalled_q && pending;
     end
   end
 
