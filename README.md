@@ -22,8 +22,8 @@ bihamr-DDNP is a soft-output, data-dependent noise-predictive detector for a har
 
 ## Features
 
-- 16-state max-log-MAP on 15-bit modulo metrics (12 bits were first intended, but no 12-bit point of the fixed-point study meets the hard-decision limit, see *Fixed-point study*, section *Sweep*), one radix-2 step a cycle per recursion, two lanes taking alternate 64-bit windows, each recursion preceded by a 64-step acquisition.
-- Whitened branch costs per 5-bit pattern: mean vector, two predictor taps, reciprocal and log of the prediction-error variance, channel cost capped at 16 nats, one-sided a-priori term.
+- 16-state max-log-MAP on 16-bit modulo metrics (12 bits were first intended, but no 12-bit point of the fixed-point study meets the hard-decision limit, see *Fixed-point study*, section *Sweep*), one radix-2 step a cycle per recursion, two lanes taking alternate 64-bit windows, each recursion preceded by a 64-step acquisition.
+- Whitened branch costs per 5-bit pattern: mean vector, two predictor taps, reciprocal and log of the prediction-error variance, the quadratic term capped at 32 nats beside the log term, one-sided a-priori term.
 - Erased and clipped bits get equal channel costs. Samples before a sector start are taken as noise-free, so no sector depends on another.
 - On-line adaptation by recursive least squares, one update a cycle at a fixed depth of 32 cycles: candidates from known bits in training sectors or from confident decisions, an erasure freeze with a programmable margin, a hazard filter that keeps one update of a pattern in flight, and divergence checks that reset P.
 - Coefficient bank with active and shadow copies, per-pattern dirty and owner bits. A decoder pass commits a sector's changes and a fail rolls them back, each in one cycle once the sector has ended. Whole-entry read-modify-write from APB, firmware commit and discard, and an initialization pass from the programmed 3-tap target. A sector is detected with the snapshot taken at its first beat.
@@ -51,13 +51,13 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make lint` | Verilator `-Wall`, slang, the Verible format check and the register header check | yes |
 | `make elab` | Synthesis reads the design and refuses latches, loops, undriven and multiply driven nets | yes |
 | `make test` | Every test of `dv/tests.mk`, `dv/unit.mk`, `dv/jeq/tests.mk` and `dv/jeq/unit.mk`, the three seeds of the detector's all-features regression included | yes |
-| `make accuracy` | Ten 40,960-bit channel sectors and erasure bursts through the RTL, checked against the double-precision detector | yes |
+| `make accuracy` | Ten 40,960-bit channel sectors and erasure bursts, and eight 8,192-bit white-noise sectors on the bank of the initialization pass, through the RTL, checked against the double-precision detector | yes |
 | `make adaptation` | Four training sectors from a pattern-independent bank, the learned bank against one shared predictor set and against a double-precision RLS fed the same updates | yes |
 | `make coverage` | The detector's tests under Verilator: lines and branches of every design file as lcov counts them, every cover property and covergroup bin, and the exclusions checked against their lines | yes |
 | `make formal` | The proof tasks of `formal/*.sby` except those named `*_full`, then their harnesses in the simulator | yes |
 | `make mutants` | Every row of the mutant table `dv/mutants/table.tsv` against its test | yes |
 | `make regress SEEDS=N` | The all-features regression on N more seeds | no |
-| `make accuracy-long` | The accuracy measurement on 40 sectors of other seeds | no |
+| `make accuracy-long` | The accuracy measurement on 40 channel sectors and 32 white-noise sectors of other seeds | no |
 | `make formal-full` | Every proof task, the `*_full` ones included | no |
 | `make probe` | The mutation probe of the control logic (`dv/mutants/probe.tsv`) | no |
 | `make synth` | Synthesis of the whole design at the slow corner, units kept | no |
@@ -105,12 +105,14 @@ Every figure below was measured on the RTL of this release by the make target na
 | Figure | Limit | Measured | Target that measured it |
 | --- | --- | --- | --- |
 | Acceptance of back-to-back 40,960-bit sectors, first beat to next first beat | at most 20,576 cycles | 20,560 from idle, 20,576 back to back | `make test` (`throughput`) |
-| Beat to its LLR with output ready high | at most 320 cycles | 242 at full rate, 304 at most over every top-level test (latency check, after an output stall ends) | `make test` (`throughput`, latency check) |
+| Beat to its LLR with output ready high since the block last held no beat | at most 320 cycles | 242 at full rate, 304 at most over every top-level test (latency check, after the block emptied behind an output stall) | `make test` (`throughput`, latency check) |
 | Last LLR of a sector while the next sector pauses | at most 320 cycles | 226 | `make test` (`pause_after_one_beat`) |
-| Hard decisions differing from double-precision max-log-MAP, ten 40,960-bit sectors at raw BER 1.1 x 10^-2 | at most 10^-4 | 9.0 x 10^-5 (37 of 409,600) | `make accuracy` |
-| The same, forty sectors of other seeds at raw BER 1.0 x 10^-2 | at most 10^-4 | 5.2 x 10^-5 (86 of 1,638,400) | `make accuracy-long` |
-| LLRs within 1 LSB of double precision, ten and forty sectors | at least 99% | 99.82%, 99.86% | `make accuracy`, `make accuracy-long` |
-| RTL against the bit-exact NumPy model, ten and forty sectors with their bursts | equal | 0 differences in 573,440 and in 1,802,240 bits | `make accuracy`, `make accuracy-long` |
+| Hard decisions differing from double-precision max-log-MAP, ten 40,960-bit channel sectors at raw BER 1.1 x 10^-2 | at most 10^-4 | 8.3 x 10^-5 (34 of 409,600) | `make accuracy` |
+| The same, forty channel sectors of other seeds at raw BER 1.0 x 10^-2 | at most 10^-4 | 5.2 x 10^-5 (86 of 1,638,400) | `make accuracy-long` |
+| LLRs within 1 LSB of double precision, ten and forty channel sectors | at least 99% | 100.00%, 100.00% | `make accuracy`, `make accuracy-long` |
+| White noise of 12 LSB on the bank of the initialization pass, raw BER 0.9 x 10^-2, without and with 3-nat a-priori LLRs: hard decisions differing, ties of the double-precision APP apart | at most 10^-4 | 3.1 x 10^-5 (1 of 32,728, 40 ties) and 0 of 32,768 in eight sectors, 3.1 x 10^-5 (4 of 130,909) and 0 of 131,069 in 32 | `make accuracy`, `make accuracy-long` |
+| The same, LLRs within 1 LSB | at least 99% | 100.00% in every set | `make accuracy`, `make accuracy-long` |
+| RTL against the bit-exact NumPy model, every sector with its bursts | equal | 0 differences in 638,976 and in 2,064,384 bits | `make accuracy`, `make accuracy-long` |
 | 512-bit erasure burst: largest \|LLR\| inside, errors added beyond 16 bits | at most 1, at most 2 | 0 and 0 in each of four bursts, in both runs | `make accuracy`, `make accuracy-long` |
 | 512-bit erasure burst: committed bank | unchanged (see *Interface specification*, section *Erasures*) | bit-identical after a fail, and equal for two sectors differing only inside the burst | `make test` (`erasure_burst_bank`) |
 | Bit errors of the learned bank against one shared predictor set, four training sectors, ten test sectors | at least 25% fewer | 40.3% fewer (5,382 against 9,008 of 409,600) | `make adaptation` |
@@ -118,19 +120,19 @@ Every figure below was measured on the RTL of this release by the make target na
 | All-features regression, at least 100 sectors a seed | every check passes | 3 seeds in CI and 24 more (1001 to 1024) passed, three of them on a second run (two time-outs under memory pressure, one corner check of the test corrected) | `make test` (`regress_a` to `regress_c`), `make regress SEEDS=24` |
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 96.6% of its branches as lcov counts them (2,153 of 2,159 lines, 789 of 790 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
-| Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their present RTL: 382 mutants, 321 killed, 7 did not build, 54 equivalent by reasoning | `make probe` |
+| Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their RTL before the branch cost's cap moved to the quadratic term: 369 mutants, 309 killed, 7 did not build, 53 equivalent by reasoning | `make probe` |
 | Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +31.3 ps in the timing report, total negative slack 0, synthesizer's layout estimate +96 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 14 units passed (table below), `bhr_merge` among them laid out whole past the specification's 40,000 cells; every module but the top and its reset synchronizer lies inside one of them | `make pnr` |
 | Routed netlists equal to their RTL | proved | 14 of 14 laid-out units proved, `bhr_merge` with the values that its RTL leaves open (reads past an array's end) taken as any value | `make equiv` |
 | Netlist of the whole design in a top-level test, and out of reset from X | passes, every control output known | passed (`adapt_training_basic`, 28,333 cycles), and every control output known for 2,000 cycles after reset | `make gatesim`, `make gatereset` |
-| State-metric spread and exact compares of the recursion engine, for any input | proved at reduced width | proved by induction (6-bit metrics, C 3, A 4); the span-3 and span-4 pairs by `make formal-full` only | `make formal`, `make formal-full` |
+| State-metric spread and exact compares of the recursion engine, for any input | proved at reduced width | proved by induction (6-bit metrics, C 4, L 1, A 2); the span-3 and span-4 pairs by `make formal-full` only | `make formal`, `make formal-full` |
 | No two updates of one pattern in flight, issue rules | proved | proved by induction at full size | `make formal` |
 | Committed bank changes only on a pass, statuses in order and after their sectors, update hold exactly while a status is ready, an access is pending or a pass runs | proved | proved by induction on the bank with the RAM and converter cut away | `make formal` |
 | Candidate rules (training and decision-directed, threshold on all five magnitudes, erasure margin, sector bounds, first eligible bit) | proved | proved by induction at full size | `make formal` |
 | Merge order, every input bit one LLR in order under any stall | proved | bounded only: 18 cycles at 8-bit windows (CI), 68 cycles at full size (`make formal-full`) | `make formal`, `make formal-full` |
 | Merge latency with the output ready | | every LLR within 3W/2 cycles of its write, bounded to 16 cycles at 4-bit windows (CI) and 20 (`make formal-full`) | `make formal`, `make formal-full` |
 | Size | | 885,701 cells, 150,188 registers, 129,627 um^2 with 16 register-file macros | `make synth` |
-| Fixed-point study, integer model on 40 sectors | | 6.7 x 10^-5 mismatch, 99.86% of LLRs within 1 LSB | `make study` |
+| Fixed-point study, integer model on 40 channel sectors and 8 white-noise sectors | | 5.6 x 10^-5 mismatch and every LLR within 1 LSB on the channel, no mismatch and every LLR within 1 LSB on white noise | `make study` |
 
 ## Layout
 
@@ -164,8 +166,9 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The merge's RTL reads past the end of its buffer and queue arrays in states that the tests never reach (its pointer assertions check this), and leaves those values open, so its proof takes them as any value. Four earlier proofs that did not (full and 8-bit windows, with and without reset) gave no answer within 793 to 2,250 s. The full 32-pattern BMU and the top level are not proved, and `bhr_lane` is proved only through its submodules.
 - The gate-level runs have no delays and no timing checks, run one test, and reset the netlist only from idle.
 - Throughput meets its limit with no cycle to spare (20,576 cycles back to back), because the 96-cycle schedule cost per sector is the whole margin.
-- The hard-decision accuracy has a small margin: 9.0 x 10^-5 on the ten sectors of `make accuracy` and 5.2 x 10^-5 on the forty of `make accuracy-long`, against 10^-4. The ports carry no APP, so the measurement takes hard decisions from the LLR signs.
+- The hard-decision accuracy has a small margin: 8.3 x 10^-5 on the ten channel sectors of `make accuracy` and 5.2 x 10^-5 on the forty of `make accuracy-long`, against 10^-4. On white noise with the bank of the initialization pass, integer samples, zero taps and equal variances give exact ties of the double-precision APP, which have two max-log-MAP decisions and are left out of the mismatch rate (*Fixed-point study*, section *Method*). The ports carry no APP, so the measurement takes hard decisions from the LLR signs.
 - A commanded initialization pass holds input for 106 cycles, so the latency limit does not hold for the beats of a sector during which it runs (*Interface specification*, section *Throughput and latency*).
+- After an output stall, input offered every cycle keeps the backlog that the stall left, so beats can take more than 320 cycles until the block has emptied once (322 seen in `regress_a`). The specification's limit holds with the output ready since the block last held no beat, and the latency check follows that rule, so the tests whose output stalls while input keeps coming (`buffers_ahead`, `stall_random`, `random_a`, `random_b`, `apb_during_sector` and the regression) hold no beat to the limit. Holding input back after a stall was not built.
 - On the synthetic channel the least-squares tap 1 of eleven transition patterns is above one (up to 1.68), but the specification treats a tap magnitude of one or more as divergence. Adaptation therefore caps these predictors, and forgetting exponents K of 8 and 9 diverge in training (573 and 34 events on four sectors). `make adaptation` uses K = 10, where none diverge.
 - Adaptation is held off during bank window accesses and while a status is ready, and one candidate of a transfer at most is used. On the training set of `make adaptation` about half of the chosen candidates are skipped because their pattern has an update in flight.
 - The merge's order is proved only to bounded depths: 18 cycles with 8-bit windows in CI and 68 cycles at full size in `make formal-full`, which reach the first windows of each lane. Induction did not close without invariants that tie the harness's queues to the merge's buffers, which were not written (*Formal proofs*, section *Merge*).
@@ -174,6 +177,7 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The merge's descriptor FIFO would overflow if one lane handed empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, and an assertion (`DescSpacing_A`) checks it, but the merge does not guard against it in logic.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed. lcov counts every point on a line that holds more than one as a branch, and none alone on its line, so a `case` item on a line of its own is counted as a line only (*Verification*, section *Coverage*). The BMU's lines and branches come from its unit testbench alone.
 - Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
+- The mutation probe of the BMU and lane was run on their RTL before the branch cost's cap moved to the quadratic term and the metrics grew to 16 bits. Its rows follow their lines, 13 rows whose lines the change removed left the table, and the probe was not run again on these units (*Verification*, section *Mutation probe*).
 - The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of the BMU and lane met only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
 - The detector's steps of `.ci/run` took 46 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). An earlier run under a heavier load took 66 minutes. The coverage step took 21 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` also run the equalizer's tests and proofs. On eight cores the whole run took 24 minutes.
@@ -210,7 +214,7 @@ The repository also holds `bhr_jeq`, the read channel's front end for one actuat
 - A joint T-spaced FIR of ten taps a reader, with the full-precision output for the error and the 8-bit output in the detector's sample scale.
 - A tentative 4-state Viterbi on the programmed target, four steps a cycle by four-step lookahead with a one-add four-way compare-select on 12-bit modulo metrics, and register-exchange survivors of 22 bits.
 - LMS on the 20 taps with a step of 2^-(MU+12), reader 1's main tap held, freeze, updates applied 20 groups later, and APB tap writes captured at the next sector's first beat.
-- Sync search over a programmed window with up to three bit differences, data of up to 40,960 symbols aligned to the output lanes, a 64-beat output FIFO and a 16-slot closing queue, with sync-miss, truncation and overflow flags and lost sectors counted.
+- Sync search over a programmed window with up to three bit differences, data of up to 40,960 symbols aligned to the output lanes, a 66-beat output FIFO that absorbs a 64-cycle output stall in steady flow and a 16-slot closing queue, with sync-miss, truncation and overflow flags and lost sectors counted.
 - APB4 registers with counters, sticky flags and per-sector readouts (sync position, sum of squared errors, final frequency term and phase), and a C register header (`sw/include/bhr_jeq_regs.h`, generated by `sw/gen_jeq_regs.py`).
 
 Its documents are in `doc/jeq/`: the interface specification, the design and a page for each unit, the channel, the loop study, the measured figures, the verification plan, the design review, the formal proofs and synthesis. Its sources are listed in `rtl/bhr_jeq.f` and its tests in `dv/jeq/tests.mk` and `dv/jeq/unit.mk`. `make lint`, `make elab` and `make test` cover both blocks, and `make synth TOP=bhr_jeq` synthesizes the equalizer against `syn/jeq_constraints.sdc`.
