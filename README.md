@@ -254,3 +254,4 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The random top-level test finds its mark in fewer than half of its sectors, because it also writes random sync windows, ratios and taps, so it checks data on fewer sectors than its name suggests.
 - The NumPy fixed-point model breaks Viterbi ties a symbol at a time where the specification does so a group at a time, so its dumps differ from the RTL in some sectors (*Measured figures*). The SystemVerilog transaction model follows the specification and is bit-exact with the RTL.
 - The worst paths of the timing, Viterbi and LMS units alone start at input ports with the 30% input budget of the constraints. Inside the whole block their slack is larger.
+- The output FIFO of the framing has 66 entries, and its read pointer indexes the entry array directly. Synthesis warns that a 7-bit index can pass the end of the array and leaves those reads open. The pointers wrap at 65, and an assertion (`PointersInRange_A`) checks that they never pass it.
