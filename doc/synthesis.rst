@@ -124,6 +124,15 @@ The constraints in ``syn/constraints.sdc`` are the same for synthesis and for la
    * - Output delay, minimum
      - -83 ps (-5%)
      - The neighbour's hold time and the skew between the two clock trees
+   * - Driving cell of every input but ``clk_i``
+     - ``BUFx2_ASAP7_75t_R``, pin ``Y``
+     - The port buffer that layout places at a neighbour's output. The cell is named without its library, so that it resolves at both corners and in the timing views of a part.
+   * - Load on every output
+     - 21.2 fF
+     - A neighbour's input pin and a short wire (the platform's 3.898 fF), and 100 um of route between units at the platform's 0.173 fF/um
+   * - Load on every input but ``clk_i``
+     - 17.3 fF
+     - The same 100 um of route, which the driving cell carries
    * - False path from ``rst_ni``
      - top only
      - In ``bhr_ddnp`` the port reaches only the clear pins of the reset synchronizer, whose release is asynchronous by design. A unit laid out alone gets the synchronized reset on ``rst_ni``, which is timed there like any other input.

@@ -32,6 +32,21 @@ set_input_delay -clock clk_i -min $input_min $data_inputs
 set_output_delay -clock clk_i -max $output_max [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
 
+# Port drive and load
+# Each neighbour sends its outputs through the port buffer that layout places, the platform's
+# BUFx2_ASAP7_75t_R, so that cell drives every data input here. The cell is named without its
+# library, so that it resolves in the library of each corner, also in the timing views of a part.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# An output drives a neighbour's input pin and the route to it. The platform's 3.898 fF stands for
+# a pin and a short wire. A unit laid out here is up to about 120 um on a side, so 100 um of signal
+# wire at the platform's 0.173 fF/um is added for the route between units. The driver of an input
+# carries the same route.
+set pin_load 3.898
+set route_load [expr {100 * 0.173}]
+set_load [expr {$pin_load + $route_load}] [all_outputs]
+set_load $route_load $data_inputs
+
 # Asynchronous reset
 # In the whole design rst_ni reaches only the clear pins of the reset synchronizer, whose two
 # flops take the metastable release, so no recovery or removal check from the port means

@@ -1,7 +1,7 @@
 Equalizer synthesis
 ===================
 
-The equalizer is synthesized whole and timed at the slow corner of ASAP7 against its 640 MHz clock (1,562 ps), with the constraints of ``syn/jeq_constraints.sdc``. These are the port budgets of the detector's constraints at the new period, and a clock uncertainty of 25 ps for setup and 10 ps for hold that holds back the jitter of the divided sample clock and the skew left by the clock tree, since the clock is ideal until the tree is built. The commands, libraries and options are those of the detector, described in *Synthesis* and in *Tools*, section *Synthesis*.
+The equalizer is synthesized whole and timed at the slow corner of ASAP7 against its 640 MHz clock (1,562 ps), with the constraints of ``syn/jeq_constraints.sdc``. These are the port budgets, port drivers and loads of the detector's constraints at the new period, and a clock uncertainty of 25 ps for setup and 10 ps for hold that holds back the jitter of the divided sample clock and the skew left by the clock tree, since the clock is ideal until the tree is built. The commands, libraries and options are those of the detector, described in *Synthesis* and in *Tools*, section *Synthesis*.
 
 Running synthesis
 -----------------
