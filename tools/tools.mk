@@ -165,5 +165,7 @@ synth_cmd = TMPDIR=/tmp $(GATESYN) --run-record $(SYNTH_DIR)/run.json tools/synt
 
 # Summary lines of a synthesis log
 synth_notes_re := \[(FLOW-040|FLOW-042|PROOF-001)\]
+# A constraint line that synthesis could not run, which it only warns about
+synth_sdc_warning_re := ^Warning: \[SDC-[0-9]+\]
 
 include tools/layout.mk
