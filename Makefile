@@ -645,6 +645,8 @@ synth: $(RTL_LIST)
 	$(synth_cmd) 2>&1 | tee $(SYNTH_DIR)/synth.log; status=$$?; \
 	echo "wall time $$(( $$(date +%s) - start )) s" | tee -a $(SYNTH_DIR)/summary.rpt; \
 	if [ $$status -ne 0 ]; then echo "Synthesis failed, see $(SYNTH_DIR)/synth.log"; exit 1; fi; \
+	if grep -E '$(synth_sdc_warning_re)' $(SYNTH_DIR)/synth.log; then \
+	  echo "Synthesis did not apply every line of $(SYNTH_SDC)"; exit 1; fi; \
 	grep -E '$(synth_notes_re)' $(SYNTH_DIR)/synth.log; \
 	cat $(SYNTH_DIR)/units.rpt
 
