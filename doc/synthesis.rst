@@ -507,13 +507,13 @@ Layouts
      - Measured by
    * - ``bhr_csr``
      - default
-     - 18,502
-     - 20,799
-     - 3,114
-     - +299.9
-     - +41.2
-     - +470.3
-     - +10.7
+     - 17,566
+     - 19,504
+     - 3,005
+     - +249.4
+     - +36.0
+     - +455.7
+     - +10.2
      - 0
      - ``make pnr UNIT=bhr_csr``
    * - ``bhr_lane_acs``
@@ -770,7 +770,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - Run time of the proof
    * - ``make equiv UNIT=bhr_csr``
      - equivalent
-     - 49 s
+     - 16 s
    * - ``make equiv UNIT=bhr_lane_acs``
      - equivalent
      - 24 s

@@ -147,7 +147,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_lane_llr` | | 18,240 | 2,411 | +878.6 | +40.7 | +1004.3 | +12.5 | 0 | `make pnr UNIT=bhr_lane_llr` |
 | `bhr_lane_ctrl` | | 4,790 and 4 macros | 1,461 | +642.7 | +21.5 | +826.8 | +12.8 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
 | `bhr_coef` | | 52,450 and 4 macros | 7,821 | +241.3 | +37.6 | +516.7 | +14.5 | 0 | `make pnr UNIT=bhr_coef` |
-| `bhr_csr` | | 20,799 | 3,114 | +299.9 | +41.2 | +470.3 | +10.7 | 0 | `make pnr UNIT=bhr_csr` |
+| `bhr_csr` | | 19,504 | 3,005 | +249.4 | +36.0 | +455.7 | +10.2 | 0 | `make pnr UNIT=bhr_csr` |
 | `bhr_rls_gain` | | 21,109 | 2,650 | +463.0 | +25.0 | +824.7 | +10.9 | 0 | `make pnr UNIT=bhr_rls_gain` |
 | `bhr_rls_pupdate` | | 20,976 | 2,592 | +453.7 | +41.9 | +818.1 | +12.7 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
 | `bhr_rls` | the two parts as macros | 47,187 and 2 parts | 19,438 | +204.4 | +37.2 | +436.2 | +9.8 | 0 | `make pnr UNIT=bhr_rls` |
