@@ -584,13 +584,13 @@ Layouts
      - ``make pnr UNIT=bhr_lane_ctrl``
    * - ``bhr_ingress``
      - default
-     - 12,167
-     - 13,660 and 4 macros
-     - 2,889
-     - +541.4
-     - +26.2
-     - +591.9
-     - +8.7
+     - 11,695
+     - 13,003 and 4 macros
+     - 2,822
+     - +448.2
+     - +39.5
+     - +553.6
+     - +12.3
      - 0
      - ``make pnr UNIT=bhr_ingress``
    * - ``bhr_bmu``
@@ -791,7 +791,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 2 s
    * - ``make equiv UNIT=bhr_ingress`` (4 macros)
      - equivalent
-     - 38 s
+     - 8 s
    * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
      - equivalent
      - 158 s

@@ -138,7 +138,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 
 | Unit | Parameters | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bhr_ingress` | | 13,660 and 4 macros | 2,889 | +541.4 | +26.2 | +591.9 | +8.7 | 0 | `make pnr UNIT=bhr_ingress` |
+| `bhr_ingress` | | 13,003 and 4 macros | 2,822 | +448.2 | +39.5 | +553.6 | +12.3 | 0 | `make pnr UNIT=bhr_ingress` |
 | `bhr_bmu` | `PATTERNS=16` | 48,526 | 6,309 | +335.4 | +37.2 | +752.4 | +10.0 | 0 | `make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16` |
 | `bhr_lane_acs` | | 7,853 | 931 | +487.2 | +17.8 | +563.2 | +16.3 | 0 | `make pnr UNIT=bhr_lane_acs` |
 | `bhr_lane_acs` | `CHAINED=1` | 10,869 | 1,205 | +390.5 | +18.5 | +511.0 | +21.3 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1` |
