@@ -606,13 +606,13 @@ Layouts
      - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
    * - ``bhr_merge``
      - default
-     - 43,863
-     - 48,692
-     - 6,968
-     - +572.3
-     - +39.4
-     - +609.3
-     - +21.0
+     - 44,777
+     - 46,772
+     - 6,761
+     - +463.7
+     - +60.1
+     - +561.6
+     - +24.1
      - 0
      - ``make pnr UNIT=bhr_merge``
    * - ``bhr_coef``
@@ -797,7 +797,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 158 s
    * - ``make equiv UNIT=bhr_merge`` (x of the RTL as any value)
      - equivalent
-     - 26 s
+     - 22 s
    * - ``make equiv UNIT=bhr_coef`` (4 macros)
      - equivalent
      - 104 s
