@@ -617,13 +617,13 @@ Layouts
      - ``make pnr UNIT=bhr_merge``
    * - ``bhr_coef``
      - default
-     - 39,486
-     - 52,450 and 4 macros
-     - 7,821
-     - +241.3
-     - +37.6
-     - +516.7
-     - +14.5
+     - 39,332
+     - 48,626 and 4 macros
+     - 7,480
+     - +405.3
+     - +44.3
+     - +535.0
+     - +13.4
      - 0
      - ``make pnr UNIT=bhr_coef``
    * - ``bhr_rls_gain``
@@ -800,7 +800,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 22 s
    * - ``make equiv UNIT=bhr_coef`` (4 macros)
      - equivalent
-     - 104 s
+     - 30 s
    * - ``make equiv UNIT=bhr_rls_gain``
      - equivalent
      - 34 s

@@ -146,7 +146,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 10,577 | 1,186 | +388.2 | +16.1 | +510.4 | +20.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
 | `bhr_lane_llr` | | 18,240 | 2,411 | +878.6 | +40.7 | +1004.3 | +12.5 | 0 | `make pnr UNIT=bhr_lane_llr` |
 | `bhr_lane_ctrl` | | 4,790 and 4 macros | 1,461 | +642.7 | +21.5 | +826.8 | +12.8 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
-| `bhr_coef` | | 52,450 and 4 macros | 7,821 | +241.3 | +37.6 | +516.7 | +14.5 | 0 | `make pnr UNIT=bhr_coef` |
+| `bhr_coef` | | 48,626 and 4 macros | 7,480 | +405.3 | +44.3 | +535.0 | +13.4 | 0 | `make pnr UNIT=bhr_coef` |
 | `bhr_csr` | | 19,504 | 3,005 | +249.4 | +36.0 | +455.7 | +10.2 | 0 | `make pnr UNIT=bhr_csr` |
 | `bhr_rls_gain` | | 21,109 | 2,650 | +463.0 | +25.0 | +824.7 | +10.9 | 0 | `make pnr UNIT=bhr_rls_gain` |
 | `bhr_rls_pupdate` | | 20,976 | 2,592 | +453.7 | +41.9 | +818.1 | +12.7 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
