@@ -628,13 +628,13 @@ Layouts
      - ``make pnr UNIT=bhr_coef``
    * - ``bhr_rls_gain``
      - default
-     - 20,858
-     - 21,109
-     - 2,650
-     - +463.0
-     - +25.0
-     - +824.7
-     - +10.9
+     - 20,656
+     - 20,645
+     - 2,593
+     - +384.5
+     - +40.7
+     - +782.6
+     - +11.7
      - 0
      - ``make pnr UNIT=bhr_rls_gain``
    * - ``bhr_rls_pupdate``
@@ -803,7 +803,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 30 s
    * - ``make equiv UNIT=bhr_rls_gain``
      - equivalent
-     - 34 s
+     - 9 s
    * - ``make equiv UNIT=bhr_rls_pupdate``
      - equivalent
      - 20 s
