@@ -639,13 +639,13 @@ Layouts
      - ``make pnr UNIT=bhr_rls_gain``
    * - ``bhr_rls_pupdate``
      - default
-     - 20,616
-     - 20,976
-     - 2,592
-     - +453.7
-     - +41.9
-     - +818.1
-     - +12.7
+     - 20,107
+     - 20,135
+     - 2,499
+     - +342.2
+     - +37.9
+     - +772.7
+     - +14.1
      - 0
      - ``make pnr UNIT=bhr_rls_pupdate``
    * - ``bhr_rls``
@@ -806,7 +806,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 9 s
    * - ``make equiv UNIT=bhr_rls_pupdate``
      - equivalent
-     - 20 s
+     - 8 s
    * - ``make equiv UNIT=bhr_rls`` (gain and P update as boxes)
      - equivalent
      - 74 s

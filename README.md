@@ -149,7 +149,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_coef` | | 48,626 and 4 macros | 7,480 | +405.3 | +44.3 | +535.0 | +13.4 | 0 | `make pnr UNIT=bhr_coef` |
 | `bhr_csr` | | 19,504 | 3,005 | +249.4 | +36.0 | +455.7 | +10.2 | 0 | `make pnr UNIT=bhr_csr` |
 | `bhr_rls_gain` | | 20,645 | 2,593 | +384.5 | +40.7 | +782.6 | +11.7 | 0 | `make pnr UNIT=bhr_rls_gain` |
-| `bhr_rls_pupdate` | | 20,976 | 2,592 | +453.7 | +41.9 | +818.1 | +12.7 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
+| `bhr_rls_pupdate` | | 20,135 | 2,499 | +342.2 | +37.9 | +772.7 | +14.1 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
 | `bhr_rls` | the two parts as macros | 47,187 and 2 parts | 19,438 | +204.4 | +37.2 | +436.2 | +9.8 | 0 | `make pnr UNIT=bhr_rls` |
 | `bhr_merge` | | 46,772 | 6,761 | +463.7 | +60.1 | +561.6 | +24.1 | 0 | `make pnr UNIT=bhr_merge` |
 
