@@ -650,13 +650,13 @@ Layouts
      - ``make pnr UNIT=bhr_rls_pupdate``
    * - ``bhr_rls``
      - default
-     - 38,125
-     - 47,187 and 2 macros
-     - 19,438
-     - +204.4
-     - +37.2
-     - +436.2
-     - +9.8
+     - 36,933
+     - 46,498 and 2 macros
+     - 19,144
+     - +70.1
+     - +31.8
+     - +371.8
+     - +8.9
      - 0
      - ``make pnr UNIT=bhr_rls``
    * - ``bhr_rls_cand``
@@ -809,7 +809,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 8 s
    * - ``make equiv UNIT=bhr_rls`` (gain and P update as boxes)
      - equivalent
-     - 74 s
+     - 10 s
 
 The machine was shared with other work, so the run times are only a guide. Before ``EQUIV_X_ANY``, no proof of the merge gave an answer, because the checker found no relation between the registers that held whatever the x reads held. ``make equiv UNIT=bhr_merge EQUIV_BUDGET=3600`` on the routed netlist gave up after 1,748 s, and a run with ``EQUIV_RESET=1`` was stopped after about 2,250 s once the cause was known. A merge of 8-bit windows, synthesized from a copy of the package and laid out whole (6,991 cells, every check passed), gave no answer either, after 793 s without a reset and after 1,538 s with one. Earlier, the netlist of synthesis of the merge had given no answer after 1,787 s without a reset and 1,800 s with one. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
