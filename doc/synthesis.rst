@@ -595,13 +595,13 @@ Layouts
      - ``make pnr UNIT=bhr_ingress``
    * - ``bhr_bmu``
      - ``PATTERNS=16``
-     - 39,532
-     - 48,526
-     - 6,309
-     - +335.4
-     - +37.2
-     - +752.4
-     - +10.0
+     - 39,366
+     - 43,801
+     - 5,931
+     - +330.9
+     - +35.2
+     - +775.4
+     - +8.8
      - 0
      - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
    * - ``bhr_merge``
@@ -794,7 +794,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 8 s
    * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
      - equivalent
-     - 158 s
+     - 33 s
    * - ``make equiv UNIT=bhr_merge`` (x of the RTL as any value)
      - equivalent
      - 22 s
