@@ -518,13 +518,13 @@ Layouts
      - ``make pnr UNIT=bhr_csr``
    * - ``bhr_lane_acs``
      - default
-     - 6,179
-     - 7,853
-     - 931
-     - +487.2
-     - +17.8
-     - +563.2
-     - +16.3
+     - 5,138
+     - 6,674
+     - 854
+     - +309.9
+     - +60.5
+     - +487.0
+     - +33.7
      - 0
      - ``make pnr UNIT=bhr_lane_acs``
    * - ``bhr_lane_acs``
@@ -773,7 +773,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 16 s
    * - ``make equiv UNIT=bhr_lane_acs``
      - equivalent
-     - 24 s
+     - 4 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=CHAINED=1``
      - equivalent
      - 23 s
