@@ -529,13 +529,13 @@ Layouts
      - ``make pnr UNIT=bhr_lane_acs``
    * - ``bhr_lane_acs``
      - ``CHAINED=1``
-     - 8,431
-     - 10,869
-     - 1,205
-     - +390.5
-     - +18.5
-     - +511.0
-     - +21.3
+     - 7,446
+     - 9,046
+     - 1,110
+     - +251.7
+     - +52.0
+     - +443.1
+     - +37.5
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1``
    * - ``bhr_lane_acs``
@@ -776,7 +776,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 4 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=CHAINED=1``
      - equivalent
-     - 23 s
+     - 3 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
      - equivalent
      - 4 s
