@@ -540,13 +540,13 @@ Layouts
      - ``make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1``
    * - ``bhr_lane_acs``
      - ``BACKWARD=1``
-     - 6,336
-     - 7,910
-     - 936
-     - +482.5
-     - +16.3
-     - +561.4
-     - +14.9
+     - 5,181
+     - 6,675
+     - 855
+     - +311.5
+     - +62.6
+     - +486.7
+     - +34.8
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
    * - ``bhr_lane_acs``
@@ -779,7 +779,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 3 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
      - equivalent
-     - 4 s
+     - 3 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
      - equivalent
      - 7 s

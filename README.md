@@ -142,7 +142,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_bmu` | `PATTERNS=16` | 43,801 | 5,931 | +330.9 | +35.2 | +775.4 | +8.8 | 0 | `make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16` |
 | `bhr_lane_acs` | | 6,674 | 854 | +309.9 | +60.5 | +487.0 | +33.7 | 0 | `make pnr UNIT=bhr_lane_acs` |
 | `bhr_lane_acs` | `CHAINED=1` | 9,046 | 1,110 | +251.7 | +52.0 | +443.1 | +37.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1` |
-| `bhr_lane_acs` | `BACKWARD=1` | 7,910 | 936 | +482.5 | +16.3 | +561.4 | +14.9 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
+| `bhr_lane_acs` | `BACKWARD=1` | 6,675 | 855 | +311.5 | +62.6 | +486.7 | +34.8 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
 | `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 10,577 | 1,186 | +388.2 | +16.1 | +510.4 | +20.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
 | `bhr_lane_llr` | | 18,240 | 2,411 | +878.6 | +40.7 | +1004.3 | +12.5 | 0 | `make pnr UNIT=bhr_lane_llr` |
 | `bhr_lane_ctrl` | | 4,790 and 4 macros | 1,461 | +642.7 | +21.5 | +826.8 | +12.8 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
