@@ -551,13 +551,13 @@ Layouts
      - ``make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
    * - ``bhr_lane_acs``
      - ``BACKWARD=1 CHAINED=1``
-     - 8,164
-     - 10,577
-     - 1,186
-     - +388.2
-     - +16.1
-     - +510.4
-     - +20.5
+     - 7,602
+     - 9,157
+     - 1,114
+     - +246.1
+     - +49.9
+     - +445.3
+     - +36.5
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
    * - ``bhr_lane_llr``
@@ -782,7 +782,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 3 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
      - equivalent
-     - 7 s
+     - 3 s
    * - ``make equiv UNIT=bhr_lane_llr``
      - equivalent
      - 36 s

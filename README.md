@@ -143,7 +143,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_lane_acs` | | 6,674 | 854 | +309.9 | +60.5 | +487.0 | +33.7 | 0 | `make pnr UNIT=bhr_lane_acs` |
 | `bhr_lane_acs` | `CHAINED=1` | 9,046 | 1,110 | +251.7 | +52.0 | +443.1 | +37.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1` |
 | `bhr_lane_acs` | `BACKWARD=1` | 6,675 | 855 | +311.5 | +62.6 | +486.7 | +34.8 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
-| `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 10,577 | 1,186 | +388.2 | +16.1 | +510.4 | +20.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
+| `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 9,157 | 1,114 | +246.1 | +49.9 | +445.3 | +36.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
 | `bhr_lane_llr` | | 18,240 | 2,411 | +878.6 | +40.7 | +1004.3 | +12.5 | 0 | `make pnr UNIT=bhr_lane_llr` |
 | `bhr_lane_ctrl` | | 4,790 and 4 macros | 1,461 | +642.7 | +21.5 | +826.8 | +12.8 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
 | `bhr_coef` | | 48,626 and 4 macros | 7,480 | +405.3 | +44.3 | +535.0 | +13.4 | 0 | `make pnr UNIT=bhr_coef` |
