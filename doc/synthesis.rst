@@ -562,13 +562,13 @@ Layouts
      - ``make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
    * - ``bhr_lane_llr``
      - default
-     - 14,516
-     - 18,240
-     - 2,411
-     - +878.6
-     - +40.7
-     - +1004.3
-     - +12.5
+     - 14,309
+     - 15,401
+     - 2,210
+     - +849.8
+     - +14.3
+     - +985.6
+     - +6.8
      - 0
      - ``make pnr UNIT=bhr_lane_llr``
    * - ``bhr_lane_ctrl``
@@ -785,7 +785,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 3 s
    * - ``make equiv UNIT=bhr_lane_llr``
      - equivalent
-     - 36 s
+     - 8 s
    * - ``make equiv UNIT=bhr_lane_ctrl`` (4 macros)
      - equivalent
      - 2 s
