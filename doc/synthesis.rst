@@ -573,13 +573,13 @@ Layouts
      - ``make pnr UNIT=bhr_lane_llr``
    * - ``bhr_lane_ctrl``
      - default
-     - 2,082
-     - 4,790 and 4 macros
-     - 1,461
-     - +642.7
-     - +21.5
-     - +826.8
-     - +12.8
+     - 2,168
+     - 3,480 and 4 macros
+     - 1,346
+     - +605.6
+     - +37.0
+     - +803.8
+     - +11.4
      - 0
      - ``make pnr UNIT=bhr_lane_ctrl``
    * - ``bhr_ingress``
@@ -788,7 +788,7 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - 8 s
    * - ``make equiv UNIT=bhr_lane_ctrl`` (4 macros)
      - equivalent
-     - 2 s
+     - 1 s
    * - ``make equiv UNIT=bhr_ingress`` (4 macros)
      - equivalent
      - 8 s

@@ -145,7 +145,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_lane_acs` | `BACKWARD=1` | 6,675 | 855 | +311.5 | +62.6 | +486.7 | +34.8 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
 | `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 9,157 | 1,114 | +246.1 | +49.9 | +445.3 | +36.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
 | `bhr_lane_llr` | | 15,401 | 2,210 | +849.8 | +14.3 | +985.6 | +6.8 | 0 | `make pnr UNIT=bhr_lane_llr` |
-| `bhr_lane_ctrl` | | 4,790 and 4 macros | 1,461 | +642.7 | +21.5 | +826.8 | +12.8 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
+| `bhr_lane_ctrl` | | 3,480 and 4 macros | 1,346 | +605.6 | +37.0 | +803.8 | +11.4 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
 | `bhr_coef` | | 48,626 and 4 macros | 7,480 | +405.3 | +44.3 | +535.0 | +13.4 | 0 | `make pnr UNIT=bhr_coef` |
 | `bhr_csr` | | 19,504 | 3,005 | +249.4 | +36.0 | +455.7 | +10.2 | 0 | `make pnr UNIT=bhr_csr` |
 | `bhr_rls_gain` | | 20,645 | 2,593 | +384.5 | +40.7 | +782.6 | +11.7 | 0 | `make pnr UNIT=bhr_rls_gain` |
