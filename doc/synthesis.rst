@@ -661,13 +661,13 @@ Layouts
      - ``make pnr UNIT=bhr_rls``
    * - ``bhr_rls_cand``
      - default
-     - 1,372
-     - 1,921
-     - 255
-     - +905.5
-     - +15.7
-     - +1025.3
-     - +7.0
+     - 1,395
+     - 1,769
+     - 241
+     - +860.9
+     - +65.1
+     - +1006.1
+     - +21.8
      - 0
      - ``make pnr UNIT=bhr_rls_cand``
    * - ``bhr_rls_issue``
