@@ -672,13 +672,13 @@ Layouts
      - ``make pnr UNIT=bhr_rls_cand``
    * - ``bhr_rls_issue``
      - default
-     - 1,930
-     - 2,542
-     - 318
-     - +285.9
-     - +14.7
-     - +468.3
-     - +3.6
+     - 2,020
+     - 2,627
+     - 320
+     - +160.7
+     - +70.8
+     - +406.8
+     - +27.6
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
