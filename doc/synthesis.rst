@@ -151,23 +151,23 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 885,701
+     - 889,820
    * - Registers
-     - 150,188
+     - 151,448
    * - Area
-     - 129,627 um\ :sup:`2`, macros included
+     - 130,239 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - +31.3 ps, after the 25 ps of clock uncertainty
+     - +24.7 ps, after the 25 ps of clock uncertainty
    * - Total negative slack, timing report
      - 0 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - +96 ps
+     - +2 ps
    * - Run time
-     - 349 s of wall time and 217 s of CPU time on 4 threads, on a heavily loaded machine
+     - 334 s of wall time and 204 s of CPU time on 2 threads, on a shared machine
 
-The clock is met in the timing report with the uncertainty, with 31.3 ps to spare (56.3 ps for the same netlist without it). The worst end is now in the BMU's pattern unit, whose RTL did not change and whose slack stayed within 0.2 ps over every build of this work. Against the build with every module optimized across its borders (-180.2 ps without uncertainty, 844,240 cells), the area is 3.4% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,737 nets over the fan-out limit and 13,224 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
+The clock is met in the timing report with the uncertainty, with 24.7 ps to spare. The worst end is in the BMU's pattern unit, on the square of the prediction error. Every input of the design is driven by the driving cell of the constraints and every output carries their load, so the paths from the ports of the top, such as the APB select into the coefficient bank, start with the delay and slew of that cell. Against the build with every module optimized across its borders (-180.2 ps without uncertainty, 844,240 cells), the area is 3.9% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,772 nets over the fan-out limit and 13,310 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
 
 The slack of a path whose RTL did not change can move by more than 100 ps between builds. Over four builds that changed only the adaptation pipeline, the worst end of the register block ranged from +134.3 ps to -11.1 ps (``u_csr/u_stats/pattern_selected_q``), and between two builds that differed only in an attribute of the pipeline's adders it went from +69.7 ps to -11.1 ps. Paths of many cells in a row, such as chains of full adders, lose most, because the timing report estimates every wire from the area of the whole design and the synthesizer builds them to its own, lighter estimate. You should therefore run ``make synth`` again after any change to the RTL.
 
@@ -191,101 +191,101 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 11,861
-     - 2,703
-     - +256.5
-     - 24
-     - ``u_sched/store_done_q`` to ``u_intake/free_q``
+     - 11,935
+     - 2,706
+     - +214.5
+     - 9
+     - ``s_axis_tlast_i`` to ``u_intake/win_q``
    * - Lane (whole)
      - ``bhr_lane``
      - 2
-     - 704,068
-     - 101,141
-     - +31.3
-     - 22
+     - 707,278
+     - 101,719
+     - +24.7
+     - 21
      - as the pattern unit
    * - BMU
      - ``bhr_bmu``
      - 8
-     - 646,200
-     - 90,477
-     - +31.3
-     - 22
+     - 645,488
+     - 90,468
+     - +24.7
+     - 21
      - as the pattern unit
    * - Pattern unit
      - ``bhr_bmu_pattern``
      - 256
-     - 632,944
-     - 88,989
-     - +31.3
-     - 22
+     - 632,616
+     - 89,050
+     - +24.7
+     - 21
      - ``u_pattern/error_q`` to ``u_pattern/square_sum_q``
    * - Recursion engines
      - ``bhr_lane_acs``
      - 8
-     - 35,346
-     - 5,153
-     - +79.9
-     - 24
-     - ``u_acs/metric_q`` to ``u_acs/metric_q`` (the ACS loop)
+     - 38,004
+     - 5,537
+     - +42.8
+     - 23
+     - ``u_ctrl/start_q`` to ``u_acs/metric_q`` (a start flag into the ACS loop)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 18,706
-     - 3,107
-     - +122.3
-     - 25
+     - 19,814
+     - 3,289
+     - +40.1
+     - 33
      - ``u_llr/min_zero_q`` to ``u_llr/ext_q``
    * - Merge
      - ``bhr_merge``
      - 1
-     - 44,874
-     - 6,469
-     - +179.0
-     - 23
+     - 45,273
+     - 6,483
+     - +169.4
+     - 21
      - ``u_order_fifo/read_ptr_q`` to ``main_q``
    * - Adaptation pipeline
      - ``bhr_rls``
      - 1
-     - 63,794
-     - 9,471
-     - +119.0
-     - 25
-     - ``u_cand/rec_q`` to ``u_cand/pick_cfg_q`` (candidate pick)
+     - 64,079
+     - 9,491
+     - +145.1
+     - 27
+     - ``u_cand/rec_q`` to ``u_cand/pick_samples_q`` (candidate pick)
    * - RLS arithmetic
      - ``bhr_rls_math``
      - 1
-     - 60,915
-     - 9,032
-     - +198.3
-     - 16
-     - ``u_ride_error/data_q`` to ``var_sum_q`` (variance tree)
+     - 61,123
+     - 9,046
+     - +198.1
+     - 24
+     - ``u_ride_gain/data_q`` to ``var_check_q``
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 41,907
-     - 6,915
-     - +373.8
-     - 11
-     - ``penable_i`` to ``u_coef/dirty_q``
+     - 42,135
+     - 6,931
+     - +239.9
+     - 13
+     - ``psel_i`` to ``u_coef/dirty_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
-     - 1,383
+     - 1,374
      - 192
-     - +382.6
-     - 20
+     - +299.5
+     - 21
      - ``u_init/write_q`` to ``u_conv/rounded_q``
    * - Register block
      - ``bhr_csr``
      - 1
-     - 18,217
-     - 2,856
-     - +65.6
-     - 36
-     - ``u_stats/u_sector_count/step_q`` to ``u_stats/u_sector_count/count_q`` (sector counter)
+     - 18,157
+     - 2,838
+     - +30.0
+     - 34
+     - ``u_stats/u_fw_took_count/count_q`` to the same counter
 
-Every unit meets the clock in the whole design with the uncertainty. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters and without the clock uncertainty, and were not repeated.
+Every unit meets the clock in the whole design with the uncertainty. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters and without the clock uncertainty or the port drivers and loads, and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -374,7 +374,7 @@ The gain path started at the shift h as it travelled with the update, shifted th
 - The denominator decodes K one-hot and forms 2^28 - 2^(28-K) a stage early, as the P update does.
 - Every add segment of the adaptation pipeline, the denominator add and the per-pattern increment of the statistics are parallel-prefix adders (``bhr_prefix_add``). The levels of the prefix carry the ``keep`` attribute, because without it synthesis rebuilt the gates as a chain of full adders again.
 
-Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``GainShift_A`` and ``Denominator_A`` compare the selected values with the plain shifts in every update of the simulation, the latter in every update with s >= 0. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute) and about 4,300 more in the whole design.
+Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``GainShift_A`` and ``Denominator_A`` compare the selected values with the plain shifts in every update of the simulation, the latter in every update with s >= 0. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute, before the ports had drivers and loads) and about 4,300 more in the whole design.
 
 Earlier, before the clock uncertainty was set, the P update, the mean update and the per-pattern counters were retimed in the same way. The P update and the mean update shifted an operand by K and added the rounding constant 2^(K-1) before their first add segment. The mean update now shifts the source means by K and forms 2^(K-1) in stage 1, as the inputs are registered, and the P update decodes K one-hot a stage early and takes its second step as A1 + (A1 >>> K) + A1[K-1], which equals (A1 (2^K + 1) + 2^(K-1)) >>> K. The per-pattern counter read one of 64 counts, added one and wrote the result back to all 64 counters in one cycle. It now reads its count a cycle ahead, from the event one stage short of the counters, and takes the value that the write or clear of that cycle leaves when both events name the same counter. The count reaches its register in the same cycle as before, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
 
@@ -478,7 +478,7 @@ Settings
 
 The reset of a unit laid out alone arrives on ``rst_ni`` from the synchronizer of the top and is timed as an input. Its net gets buffers in layout like any other, and its recovery and removal checks count in the slack below.
 
-Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 240 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers (673 ends missed hold before repair). With the default allowance, hold repair stopped after 734 buffers and the layout missed hold by 20.2 ps at WC and 5.4 ps at BC. The second repair after the clock tree adds the rest, which is why the layout of this unit has more than twice the cells of its netlist. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
+Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 240 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers. With the driving cell and the route load of the constraints on every input, 132 ends missed hold after the clock tree and the repair there added 122 buffers, and the second repair (``PNR_HOLD_BUFFERS_bhr_lane_ctrl``) found nothing left to mend. The second repair is kept for inputs with a sharper edge: with ideal inputs, 673 ends missed hold, the default allowance stopped after 734 buffers and the layout missed hold by 20.2 ps at WC without it. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
 
 Layouts in parts
 ~~~~~~~~~~~~~~~~
@@ -682,7 +682,7 @@ Layouts
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check at both corners, with the clock uncertainty of the constraints. ``bhr_merge`` was laid out on four threads in 184 s of the flow and ``bhr_lane_ctrl`` on two in 85 s. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...`` with ``PNR_CORES=2``, two at a time, on a machine shared with other jobs. Every row is a run on the RTL of this release. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
+Every layout in the table passed the check at both corners, with the clock uncertainty of the constraints. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two or three at a time, on a machine shared with other jobs. ``bhr_bmu`` with ``PATTERNS=16`` was laid out on three threads in 279 s of the flow, and every other unit on two threads in 38 s (``bhr_rls_issue``) to 206 s (``bhr_csr``). Every row is a run on the RTL of this release. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
 Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,400 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
@@ -698,7 +698,7 @@ Every module of ``rtl/bhr_ddnp.f`` is inside a unit that is laid out and proved 
    * - Module
      - Laid out and proved in
    * - ``bhr_ddnp``
-     - Not laid out. The whole design (875,583 cells) is laid out in its units.
+     - Not laid out. The whole design (889,820 cells) is laid out in its units.
    * - ``bhr_rst_sync``
      - Not laid out. Two flops, instantiated only in ``bhr_ddnp``
    * - ``bhr_ingress``, ``bhr_ingress_intake``, ``bhr_ingress_sched``, ``bhr_ingress_reader``, ``bhr_ingress_stream``
@@ -734,6 +734,7 @@ Note these limits of the layouts:
 
 - A BMU with 16 pattern units drives its parity and snapshot nets into half the loads of the full unit. Its pattern units are identical, so the layout shows every path of one pattern unit, but the fan-out of these nets must be judged from ``make synth``.
 - Paths between units are checked only in ``make synth`` and through the port budgets of the constraints. A unit laid out alone gives 30% of the period to each side of every port, which is stricter than most internal ports need.
+- The driver and the load of every port are assumed (a ``BUFx2_ASAP7_75t_R`` and 100 um of route), not taken from a floorplan of the whole design. A port whose neighbour lies farther away sees a slower edge and a larger load.
 - Setup and hold slack keep the 25 ps and 10 ps of clock uncertainty of the constraints for jitter and unmodelled skew, and no more.
 
 Equivalence and gate-level simulation
@@ -843,7 +844,7 @@ The following are not checked at gate level:
 
 ``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
 
-The runs below used the netlist of ``make synth`` on the RTL of this release (885,701 cells, 16 macros), which keeps the ports of every unit.
+The runs below used the netlist of ``make synth`` on the RTL of this release (889,820 cells, 16 macros), which keeps the ports of every unit.
 
 .. list-table::
    :header-rows: 1
@@ -854,7 +855,7 @@ The runs below used the netlist of ``make synth`` on the RTL of this release (88
      - Run time
    * - ``make gatesim`` (``adapt_training_basic``, 28,333 cycles)
      - passed
-     - 65 s
+     - 28 s
    * - ``make gatereset`` (2,025 cycles)
      - passed
-     - 12 s
+     - 3 s

@@ -119,7 +119,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 96.6% of its branches as lcov counts them (2,153 of 2,159 lines, 789 of 790 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
 | Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their present RTL: 382 mutants, 321 killed, 7 did not build, 54 equivalent by reasoning | `make probe` |
-| Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +31.3 ps in the timing report, total negative slack 0, synthesizer's layout estimate +96 ps | `make synth` |
+| Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +24.7 ps in the timing report, total negative slack 0, synthesizer's layout estimate +2 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 14 units passed (table below), `bhr_merge` among them laid out whole past the specification's 40,000 cells; every module but the top and its reset synchronizer lies inside one of them | `make pnr` |
 | Routed netlists equal to their RTL | proved | 14 of 14 laid-out units proved, `bhr_merge` with the values that its RTL leaves open (reads past an array's end) taken as any value | `make equiv` |
 | Netlist of the whole design in a top-level test, and out of reset from X | passes, every control output known | passed (`adapt_training_basic`, 28,333 cycles), and every control output known for 2,000 cycles after reset | `make gatesim`, `make gatereset` |
@@ -129,7 +129,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Candidate rules (training and decision-directed, threshold on all five magnitudes, erasure margin, sector bounds, first eligible bit) | proved | proved by induction at full size | `make formal` |
 | Merge order, every input bit one LLR in order under any stall | proved | bounded only: 18 cycles at 8-bit windows (CI), 68 cycles at full size (`make formal-full`) | `make formal`, `make formal-full` |
 | Merge latency with the output ready | | every LLR within 3W/2 cycles of its write, bounded to 16 cycles at 4-bit windows (CI) and 20 (`make formal-full`) | `make formal`, `make formal-full` |
-| Size | | 885,701 cells, 150,188 registers, 129,627 um^2 with 16 register-file macros | `make synth` |
+| Size | | 889,820 cells, 151,448 registers, 130,239 um^2 with 16 register-file macros | `make synth` |
 | Fixed-point study, integer model on 40 sectors | | 6.7 x 10^-5 mismatch, 99.86% of LLRs within 1 LSB | `make study` |
 
 ## Layout
@@ -159,8 +159,8 @@ Cells are those of the routed layout, without fill, tap and decap cells. The spe
 
 Each line is a missed target, a part of the work not done, or a weakness found during the work. No test is known to fail.
 
-- The clock is met in the whole design by 31.3 ps after 25 ps of clock uncertainty, in the timing report of `make synth`. Paths whose RTL did not change moved by up to 145 ps between builds (the per-pattern counter select of the statistics, from +134.3 ps to -11.1 ps), so a later build can miss again. The synthesizer builds a plain add between registers as a chain of full adders that meets its own estimate of the layout but not the timing report, so the adds of the adaptation pipeline and the per-pattern increment are parallel-prefix adders whose levels carry the `keep` attribute, which another synthesizer may not honour.
-- The whole design is timed only by `make synth`, and paths between units only through the port budgets of the constraints. Laid out alone, `bhr_lane_ctrl` takes its inputs straight into macro pins and registers, so its layout needs about 1,500 hold buffers (4,790 cells against 2,082 in synthesis) and a second hold repair with a raised buffer allowance, without which it missed hold by 20.2 ps at WC.
+- The clock is met in the whole design by 24.7 ps after 25 ps of clock uncertainty, in the timing report of `make synth`, and by 2 ps in the synthesizer's own estimate of the layout. Paths whose RTL did not change moved by up to 145 ps between builds (the per-pattern counter select of the statistics, from +134.3 ps to -11.1 ps), so a later build can miss again. The synthesizer builds a plain add between registers as a chain of full adders that meets its own estimate of the layout but not the timing report, so the adds of the adaptation pipeline and the per-pattern increment are parallel-prefix adders whose levels carry the `keep` attribute, which another synthesizer may not honour.
+- The whole design is timed only by `make synth`, and paths between units only through the port budgets of the constraints. Every input is driven by a `BUFx2_ASAP7_75t_R` through 100 um of route, and every output drives such a route and a pin. These are assumed, not taken from a floorplan of the whole design. Laid out alone, `bhr_lane_ctrl` takes its inputs straight into macro pins and registers, so its layout needs 182 hold buffers with these drivers, and needed about 1,500 and a second hold repair with a raised buffer allowance when its inputs had ideal edges.
 - The merge's RTL reads past the end of its buffer and queue arrays in states that the tests never reach (its pointer assertions check this), and leaves those values open, so its proof takes them as any value. Four earlier proofs that did not (full and 8-bit windows, with and without reset) gave no answer within 793 to 2,250 s. The full 32-pattern BMU and the top level are not proved, and `bhr_lane` is proved only through its submodules.
 - The gate-level runs have no delays and no timing checks, run one test, and reset the netlist only from idle.
 - Throughput meets its limit with no cycle to spare (20,576 cycles back to back), because the 96-cycle schedule cost per sector is the whole margin.
