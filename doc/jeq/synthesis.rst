@@ -26,47 +26,47 @@ The figures below come from one run of each build on the RTL of this release. Sl
      - Slack (ps)
      - Worst path
    * - ``bhr_jeq_intake``
-     - 7,307
-     - 265
-     - Sector queue entry into the next entry
+     - 7,310
+     - 307
+     - Fill count into the sector queue
    * - ``bhr_jeq_timing``
-     - 17,258
-     - 113
+     - 17,882
+     - 139
      - Loop state into the phase detector
    * - ``bhr_jeq_interp`` (two)
-     - 23,955
-     - 132
+     - 23,886
+     - 89
      - Interpolator taps into the sum
    * - ``bhr_jeq_fir``
-     - 28,344
+     - 29,148
      - 126
      - Products into the 8-bit output
    * - ``bhr_jeq_vit``
-     - 25,666
-     - 144
-     - FIR record into the symbol costs
+     - 25,915
+     - 141
+     - Branch costs into the compare gaps
    * - ``bhr_jeq_lms``
-     - 65,270
-     - 102
+     - 66,471
+     - 114
      - Errors into the gradient sums
    * - ``bhr_jeq_frame``
-     - 18,830
-     - 174
-     - Squares into the pair sums of the SSE
+     - 19,224
+     - 158
+     - Pair sums into the group sums of the SSE
    * - ``bhr_jeq_cfg``
-     - 15,788
-     - 371
-     - First beat into a slot
+     - 15,898
+     - 260
+     - APB enable into a slot
    * - ``bhr_jeq_csr``
-     - 2,886
-     - 412
+     - 3,086
+     - 198
      - First beat into a counter
    * - Block
-     - 205,563
-     - 102
-     - Errors into the LMS gradient sums
+     - 209,112
+     - 89
+     - Interpolator taps into the sum
 
-The block has 29,493 registers. The synthesizer's own estimate of the layout meets the clock with 192 ps to spare.
+The block has 29,575 registers and 28,464 um\ :sup:`2` of cells. The synthesizer's own estimate of the layout meets the clock with 192 ps to spare. The run took 170 s of wall time on two threads.
 
 
 .. list-table:: Units alone, ``make synth TOP=<unit>``
@@ -78,44 +78,52 @@ The block has 29,493 registers. The synthesizer's own estimate of the layout mee
      - Registers
      - Slack (ps)
    * - ``bhr_jeq_intake``
-     - 7,070
+     - 6,866
      - 2,170
-     - 374
+     - 304
    * - ``bhr_jeq_timing``
-     - 18,750
+     - 21,114
      - 2,057
-     - 62
+     - 27
    * - ``bhr_jeq_interp``
-     - 14,316
+     - 13,644
      - 610
-     - 305
+     - 272
    * - ``bhr_jeq_fir``
-     - 34,306
+     - 34,315
      - 2,773
-     - 429
+     - 453
    * - ``bhr_jeq_vit``
-     - 30,681
+     - 31,182
      - 3,780
-     - 142
+     - 63
    * - ``bhr_jeq_lms``
-     - 65,754
+     - 61,532
      - 9,095
-     - 74
+     - -82
    * - ``bhr_jeq_frame``
-     - 20,097
-     - 5,108
-     - 438
+     - 20,307
+     - 5,190
+     - 276
    * - ``bhr_jeq_cfg``
-     - 16,614
+     - 16,610
      - 2,784
-     - 322
+     - 85
    * - ``bhr_jeq_csr``
-     - 2,763
+     - 2,610
      - 509
-     - 298
+     - 128
 
-Each unit alone was synthesized after its last change that affected timing, so the rows come from several runs and not from one RTL. The whole block above is one run on the RTL of this release.
+Every row of both tables comes from one run of each build on the RTL of this release.
 
-Every unit meets the clock, alone and in the block. A unit alone is built for the full period and sees the port budgets on every port, while the block is built for 80% of the period, so the two slacks of a unit differ. The timing loop and the LMS have the least margin alone, with the NCO's advance and the gradient sums as their longest paths.
+Every unit meets the clock in the block. Alone, every unit but the LMS meets it. A unit alone is built for the full period without the fan-out and slew limits of the block, and sees the port budgets, the driving cell and the load of the constraints on every port, while the block is built for 80% of the period, so the two slacks of a unit differ.
+
+The LMS alone misses the clock by 81.9 ps in the timing report (1,686 ends), while the synthesizer's own estimate of the layout meets it with 147 ps to spare. Its failing ends fall in three groups:
+
+- ``tap_q`` (383 ends, -81.9 ps): the header from the input port through the sector-start, capture and due compares and the tap update.
+- ``u_grad/grad_3_q`` (151 ends, -71.7 ps): the stage-2 error word through the gradient products. One bit of ``err_2_q`` drives 85 loads, and the unit alone has no fan-out limit that would give it a buffer tree.
+- ``u_grad/queue_q`` (1,152 ends, -56.3 ps): the error input through the queue head onto ``cfg_slot_o``, whose output load the report puts on the small cell that drives it, and back into the queue.
+
+In the block the header and the error come from registers and ``cfg_slot_o`` carries no port load, and the LMS meets the clock by 114 ps. The timing loop alone has the next smallest margin (27 ps), from the FIR output into the phase detector.
 
 The configuration slots take about 16,000 cells, because each of the four read ports is a 16-to-1 multiplexer of the whole 174-bit configuration. The framing unit's registers are mostly the data queue of 66 beats and the closing queue of 16.

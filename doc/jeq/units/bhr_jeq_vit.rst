@@ -78,7 +78,7 @@ Every record enters a queue of 16 entries at the input, so y, o and the end stat
 Synthesis
 ---------
 
-Synthesized alone at 1,562 ps (``make synth TOP=bhr_jeq_vit``, ASAP7 RVT cells at the slow corner), the unit has 30,681 cells, 3,780 of them registers, and a worst setup slack of +142 ps, on the path from ``y_i`` into the symbol costs. The longest internal path, 1,090 ps by the layout estimate, runs from the symbol costs through the path sums and their minima into the branch-cost differences. The metric loop took 702 ps when it was the longest path, in the first build with more pipeline stages, and its endpoints are no longer among the thousand worst.
+Synthesized alone at 1,562 ps (``make synth TOP=bhr_jeq_vit``, ASAP7 RVT cells at the slow corner), the unit has 31,182 cells, 3,780 of them registers, and a worst setup slack of +63.2 ps, on the path from the target taps of ``cfg_i`` into the symbol costs. The longest internal path, 1,095 ps by the layout estimate, runs from the symbol costs through the path sums and their minima into the branch-cost differences. The metric loop took 702 ps when it was the longest path, in the first build with more pipeline stages, and its endpoints are no longer among the thousand worst.
 
 Assertions
 ----------
