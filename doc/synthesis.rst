@@ -760,7 +760,7 @@ The reference writes a value that the RTL leaves open as x, and by default the n
 
 ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
 
-Every run below proved the routed netlist of the layouts above from power-up, without a reset, with one thread (``TOOL_THREADS=1``). For every unit the netlist of synthesis was byte for byte the one that was laid out.
+Every run below proved the routed netlist of the layouts above from power-up, without a reset, on two threads (``TOOL_THREADS=2``, the default). For every unit the netlist of synthesis was byte for byte the one that was laid out.
 
 .. list-table::
    :header-rows: 1
