@@ -124,6 +124,15 @@ The constraints in ``syn/constraints.sdc`` are the same for synthesis and for la
    * - Output delay, minimum
      - -83 ps (-5%)
      - The neighbour's hold time and the skew between the two clock trees
+   * - Driving cell of every input but ``clk_i``
+     - ``BUFx2_ASAP7_75t_R``, pin ``Y``
+     - The port buffer that layout places at a neighbour's output. The cell is named without its library, so that it resolves at both corners and in the timing views of a part.
+   * - Load on every output
+     - 21.2 fF
+     - A neighbour's input pin and a short wire (the platform's 3.898 fF), and 100 um of route between units at the platform's 0.173 fF/um
+   * - Load on every input but ``clk_i``
+     - 17.3 fF
+     - The same 100 um of route, which the driving cell carries
    * - False path from ``rst_ni``
      - top only
      - In ``bhr_ddnp`` the port reaches only the clear pins of the reset synchronizer, whose release is asynchronous by design. A unit laid out alone gets the synchronized reset on ``rst_ni``, which is timed there like any other input.
@@ -142,23 +151,23 @@ Every figure in this section was measured by ``make synth`` with the default set
    * - Figure
      - Value
    * - Cells
-     - 885,701
+     - 889,820
    * - Registers
-     - 150,188
+     - 151,448
    * - Area
-     - 129,627 um\ :sup:`2`, macros included
+     - 130,239 um\ :sup:`2`, macros included
    * - Macros
      - 16 ``fakeregfile_64x64``: 4 per lane for the alpha buffer, 2 per lane for the sample store, 4 for the coefficient RAM
    * - Worst setup slack, timing report
-     - +31.3 ps, after the 25 ps of clock uncertainty
+     - +24.7 ps, after the 25 ps of clock uncertainty
    * - Total negative slack, timing report
      - 0 ps
    * - Worst setup slack, layout estimate of the synthesizer
-     - +96 ps
+     - +2 ps
    * - Run time
-     - 349 s of wall time and 217 s of CPU time on 4 threads, on a heavily loaded machine
+     - 334 s of wall time and 204 s of CPU time on 2 threads, on a shared machine
 
-The clock is met in the timing report with the uncertainty, with 31.3 ps to spare (56.3 ps for the same netlist without it). The worst end is now in the BMU's pattern unit, whose RTL did not change and whose slack stayed within 0.2 ps over every build of this work. Against the build with every module optimized across its borders (-180.2 ps without uncertainty, 844,240 cells), the area is 3.4% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,737 nets over the fan-out limit and 13,224 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
+The clock is met in the timing report with the uncertainty, with 24.7 ps to spare. The worst end is in the BMU's pattern unit, on the square of the prediction error. Every input of the design is driven by the driving cell of the constraints and every output carries their load, so the paths from the ports of the top, such as the APB select into the coefficient bank, start with the delay and slew of that cell. Against the build with every module optimized across its borders (-180.2 ps without uncertainty, 844,240 cells), the area is 3.9% larger. ``design_rules.rpt`` judges the nets against the fan-out and slew limits and counts 4,772 nets over the fan-out limit and 13,310 over the slew limit, the unbuffered reset net the worst of both. Which of these nets lie on timed paths was not examined.
 
 The slack of a path whose RTL did not change can move by more than 100 ps between builds. Over four builds that changed only the adaptation pipeline, the worst end of the register block ranged from +134.3 ps to -11.1 ps (``u_csr/u_stats/pattern_selected_q``), and between two builds that differed only in an attribute of the pipeline's adders it went from +69.7 ps to -11.1 ps. Paths of many cells in a row, such as chains of full adders, lose most, because the timing report estimates every wire from the area of the whole design and the synthesizer builds them to its own, lighter estimate. You should therefore run ``make synth`` again after any change to the RTL.
 
@@ -182,101 +191,101 @@ A path belongs to every unit that holds its end, so the BMU's ends count for the
    * - Ingress
      - ``bhr_ingress``
      - 1
-     - 11,861
-     - 2,703
-     - +256.5
-     - 24
-     - ``u_sched/store_done_q`` to ``u_intake/free_q``
+     - 11,935
+     - 2,706
+     - +214.5
+     - 9
+     - ``s_axis_tlast_i`` to ``u_intake/win_q``
    * - Lane (whole)
      - ``bhr_lane``
      - 2
-     - 704,068
-     - 101,141
-     - +31.3
-     - 22
+     - 707,278
+     - 101,719
+     - +24.7
+     - 21
      - as the pattern unit
    * - BMU
      - ``bhr_bmu``
      - 8
-     - 646,200
-     - 90,477
-     - +31.3
-     - 22
+     - 645,488
+     - 90,468
+     - +24.7
+     - 21
      - as the pattern unit
    * - Pattern unit
      - ``bhr_bmu_pattern``
      - 256
-     - 632,944
-     - 88,989
-     - +31.3
-     - 22
+     - 632,616
+     - 89,050
+     - +24.7
+     - 21
      - ``u_pattern/error_q`` to ``u_pattern/square_sum_q``
    * - Recursion engines
      - ``bhr_lane_acs``
      - 8
-     - 35,346
-     - 5,153
-     - +79.9
-     - 24
-     - ``u_acs/metric_q`` to ``u_acs/metric_q`` (the ACS loop)
+     - 38,004
+     - 5,537
+     - +42.8
+     - 23
+     - ``u_ctrl/start_q`` to ``u_acs/metric_q`` (a start flag into the ACS loop)
    * - LLR former
      - ``bhr_lane_llr``
      - 2
-     - 18,706
-     - 3,107
-     - +122.3
-     - 25
+     - 19,814
+     - 3,289
+     - +40.1
+     - 33
      - ``u_llr/min_zero_q`` to ``u_llr/ext_q``
    * - Merge
      - ``bhr_merge``
      - 1
-     - 44,874
-     - 6,469
-     - +179.0
-     - 23
+     - 45,273
+     - 6,483
+     - +169.4
+     - 21
      - ``u_order_fifo/read_ptr_q`` to ``main_q``
    * - Adaptation pipeline
      - ``bhr_rls``
      - 1
-     - 63,794
-     - 9,471
-     - +119.0
-     - 25
-     - ``u_cand/rec_q`` to ``u_cand/pick_cfg_q`` (candidate pick)
+     - 64,079
+     - 9,491
+     - +145.1
+     - 27
+     - ``u_cand/rec_q`` to ``u_cand/pick_samples_q`` (candidate pick)
    * - RLS arithmetic
      - ``bhr_rls_math``
      - 1
-     - 60,915
-     - 9,032
-     - +198.3
-     - 16
-     - ``u_ride_error/data_q`` to ``var_sum_q`` (variance tree)
+     - 61,123
+     - 9,046
+     - +198.1
+     - 24
+     - ``u_ride_gain/data_q`` to ``var_check_q``
    * - Coefficient bank (whole)
      - ``bhr_coef``
      - 1
-     - 41,907
-     - 6,915
-     - +373.8
-     - 11
-     - ``penable_i`` to ``u_coef/dirty_q``
+     - 42,135
+     - 6,931
+     - +239.9
+     - 13
+     - ``psel_i`` to ``u_coef/dirty_q``
    * - Coefficient converter
      - ``bhr_coef_conv``
      - 1
-     - 1,383
+     - 1,374
      - 192
-     - +382.6
-     - 20
+     - +299.5
+     - 21
      - ``u_init/write_q`` to ``u_conv/rounded_q``
    * - Register block
      - ``bhr_csr``
      - 1
-     - 18,217
-     - 2,856
-     - +65.6
-     - 36
-     - ``u_stats/u_sector_count/step_q`` to ``u_stats/u_sector_count/count_q`` (sector counter)
+     - 18,157
+     - 2,838
+     - +30.0
+     - 34
+     - ``u_stats/u_fw_took_count/count_q`` to the same counter
 
-Every unit meets the clock in the whole design with the uncertainty. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters and without the clock uncertainty, and were not repeated.
+Every unit meets the clock in the whole design with the uncertainty. A unit synthesized alone meets it with a much wider margin, as the table below shows. The timing report estimates each wire from the area of the design it times, so the same gates are slower in the whole design than in a unit alone, and a unit alone is also built without the long wires of the whole die. The figures below are from earlier runs of the same builds, on the RTL before the retiming of the P update, the mean update and the per-pattern counters and without the clock uncertainty or the port drivers and loads, and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -365,7 +374,7 @@ The gain path started at the shift h as it travelled with the update, shifted th
 - The denominator decodes K one-hot and forms 2^28 - 2^(28-K) a stage early, as the P update does.
 - Every add segment of the adaptation pipeline, the denominator add and the per-pattern increment of the statistics are parallel-prefix adders (``bhr_prefix_add``). The levels of the prefix carry the ``keep`` attribute, because without it synthesis rebuilt the gates as a chain of full adders again.
 
-Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``GainShift_A`` and ``Denominator_A`` compare the selected values with the plain shifts in every update of the simulation, the latter in every update with s >= 0. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute) and about 4,300 more in the whole design.
+Both decodes take every code (16 of K, 32 of h), not only the specified ranges, so that the outputs equal those of a plain shift also for updates with s < 0 and in cycles without an update. The assertions ``GainShift_A`` and ``Denominator_A`` compare the selected values with the plain shifts in every update of the simulation, the latter in every update with s >= 0. The kept prefix adders take 1,200 more cells in ``bhr_rls`` synthesized with its parts as black boxes (38,125 against 36,962 without the attribute, before the ports had drivers and loads) and about 4,300 more in the whole design.
 
 Earlier, before the clock uncertainty was set, the P update, the mean update and the per-pattern counters were retimed in the same way. The P update and the mean update shifted an operand by K and added the rounding constant 2^(K-1) before their first add segment. The mean update now shifts the source means by K and forms 2^(K-1) in stage 1, as the inputs are registered, and the P update decodes K one-hot a stage early and takes its second step as A1 + (A1 >>> K) + A1[K-1], which equals (A1 (2^K + 1) + 2^(K-1)) >>> K. The per-pattern counter read one of 64 counts, added one and wrote the result back to all 64 counters in one cycle. It now reads its count a cycle ahead, from the event one stage short of the counters, and takes the value that the write or clear of that cycle leaves when both events name the same counter. The count reaches its register in the same cycle as before, so the counter timing of the *Interface specification*, section *Statistics*, does not change.
 
@@ -469,7 +478,7 @@ Settings
 
 The reset of a unit laid out alone arrives on ``rst_ni`` from the synchronizer of the top and is timed as an input. Its net gets buffers in layout like any other, and its recovery and removal checks count in the slack below.
 
-Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 256 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers (673 ends missed hold before repair). With the default allowance, hold repair stopped after 734 buffers and the layout missed hold by 20.2 ps at WC and 5.4 ps at BC. The second repair after the clock tree adds the rest, which is why the layout of this unit has more than twice the cells of its netlist. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
+Most inputs of ``bhr_lane_ctrl`` end at a register or a macro pin with no logic in between: the 256 bits of alpha write data go straight to the write pins of the four macros, and the F and B records and the a-priori term straight to their delay registers. A macro needs its inputs held for 50 ps after a clock that reaches it about 90 ps after the edge, while the constraints let an input change 83 ps after the edge, so each of these paths needs hold buffers. With the driving cell and the route load of the constraints on every input, 132 ends missed hold after the clock tree and the repair there added 122 buffers, and the second repair (``PNR_HOLD_BUFFERS_bhr_lane_ctrl``) found nothing left to mend. The second repair is kept for inputs with a sharper edge: with ideal inputs, 673 ends missed hold, the default allowance stopped after 734 buffers and the layout missed hold by 20.2 ps at WC without it. Inside the lane these inputs come from registers on the same clock tree, so the lane would need few of these buffers.
 
 Layouts in parts
 ~~~~~~~~~~~~~~~~
@@ -498,182 +507,182 @@ Layouts
      - Measured by
    * - ``bhr_csr``
      - default
-     - 18,502
-     - 20,799
-     - 3,114
-     - +299.9
-     - +41.2
-     - +470.3
-     - +10.7
+     - 17,566
+     - 19,504
+     - 3,005
+     - +249.4
+     - +36.0
+     - +455.7
+     - +10.2
      - 0
      - ``make pnr UNIT=bhr_csr``
    * - ``bhr_lane_acs``
      - default
-     - 6,179
-     - 7,853
-     - 931
-     - +487.2
-     - +17.8
-     - +563.2
-     - +16.3
+     - 5,138
+     - 6,674
+     - 854
+     - +309.9
+     - +60.5
+     - +487.0
+     - +33.7
      - 0
      - ``make pnr UNIT=bhr_lane_acs``
    * - ``bhr_lane_acs``
      - ``CHAINED=1``
-     - 8,431
-     - 10,869
-     - 1,205
-     - +390.5
-     - +18.5
-     - +511.0
-     - +21.3
+     - 7,446
+     - 9,046
+     - 1,110
+     - +251.7
+     - +52.0
+     - +443.1
+     - +37.5
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1``
    * - ``bhr_lane_acs``
      - ``BACKWARD=1``
-     - 6,336
-     - 7,910
-     - 936
-     - +482.5
-     - +16.3
-     - +561.4
-     - +14.9
+     - 5,181
+     - 6,675
+     - 855
+     - +311.5
+     - +62.6
+     - +486.7
+     - +34.8
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
    * - ``bhr_lane_acs``
      - ``BACKWARD=1 CHAINED=1``
-     - 8,164
-     - 10,577
-     - 1,186
-     - +388.2
-     - +16.1
-     - +510.4
-     - +20.5
+     - 7,602
+     - 9,157
+     - 1,114
+     - +246.1
+     - +49.9
+     - +445.3
+     - +36.5
      - 0
      - ``make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
    * - ``bhr_lane_llr``
      - default
-     - 14,516
-     - 18,240
-     - 2,411
-     - +878.6
-     - +40.7
-     - +1004.3
-     - +12.5
+     - 14,309
+     - 15,401
+     - 2,210
+     - +849.8
+     - +14.3
+     - +985.6
+     - +6.8
      - 0
      - ``make pnr UNIT=bhr_lane_llr``
    * - ``bhr_lane_ctrl``
      - default
-     - 2,082
-     - 4,790 and 4 macros
-     - 1,461
-     - +642.7
-     - +21.5
-     - +826.8
-     - +12.8
+     - 2,168
+     - 3,480 and 4 macros
+     - 1,346
+     - +605.6
+     - +37.0
+     - +803.8
+     - +11.4
      - 0
      - ``make pnr UNIT=bhr_lane_ctrl``
    * - ``bhr_ingress``
      - default
-     - 12,167
-     - 13,660 and 4 macros
-     - 2,889
-     - +541.4
-     - +26.2
-     - +591.9
-     - +8.7
+     - 11,695
+     - 13,003 and 4 macros
+     - 2,822
+     - +448.2
+     - +39.5
+     - +553.6
+     - +12.3
      - 0
      - ``make pnr UNIT=bhr_ingress``
    * - ``bhr_bmu``
      - ``PATTERNS=16``
-     - 39,532
-     - 48,526
-     - 6,309
-     - +335.4
-     - +37.2
-     - +752.4
-     - +10.0
+     - 39,366
+     - 43,801
+     - 5,931
+     - +330.9
+     - +35.2
+     - +775.4
+     - +8.8
      - 0
      - ``make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16``
    * - ``bhr_merge``
      - default
-     - 43,863
-     - 48,692
-     - 6,968
-     - +572.3
-     - +39.4
-     - +609.3
-     - +21.0
+     - 44,777
+     - 46,772
+     - 6,761
+     - +463.7
+     - +60.1
+     - +561.6
+     - +24.1
      - 0
      - ``make pnr UNIT=bhr_merge``
    * - ``bhr_coef``
      - default
-     - 39,486
-     - 52,450 and 4 macros
-     - 7,821
-     - +241.3
-     - +37.6
-     - +516.7
-     - +14.5
+     - 39,332
+     - 48,626 and 4 macros
+     - 7,480
+     - +405.3
+     - +44.3
+     - +535.0
+     - +13.4
      - 0
      - ``make pnr UNIT=bhr_coef``
    * - ``bhr_rls_gain``
      - default
-     - 20,858
-     - 21,109
-     - 2,650
-     - +463.0
-     - +25.0
-     - +824.7
-     - +10.9
+     - 20,656
+     - 20,645
+     - 2,593
+     - +384.5
+     - +40.7
+     - +782.6
+     - +11.7
      - 0
      - ``make pnr UNIT=bhr_rls_gain``
    * - ``bhr_rls_pupdate``
      - default
-     - 20,616
-     - 20,976
-     - 2,592
-     - +453.7
-     - +41.9
-     - +818.1
-     - +12.7
+     - 20,107
+     - 20,135
+     - 2,499
+     - +342.2
+     - +37.9
+     - +772.7
+     - +14.1
      - 0
      - ``make pnr UNIT=bhr_rls_pupdate``
    * - ``bhr_rls``
      - default
-     - 38,125
-     - 47,187 and 2 macros
-     - 19,438
-     - +204.4
-     - +37.2
-     - +436.2
-     - +9.8
+     - 36,933
+     - 46,498 and 2 macros
+     - 19,144
+     - +70.1
+     - +31.8
+     - +371.8
+     - +8.9
      - 0
      - ``make pnr UNIT=bhr_rls``
    * - ``bhr_rls_cand``
      - default
-     - 1,372
-     - 1,921
-     - 255
-     - +905.5
-     - +15.7
-     - +1025.3
-     - +7.0
+     - 1,395
+     - 1,769
+     - 241
+     - +860.9
+     - +65.1
+     - +1006.1
+     - +21.8
      - 0
      - ``make pnr UNIT=bhr_rls_cand``
    * - ``bhr_rls_issue``
      - default
-     - 1,930
-     - 2,542
-     - 318
-     - +285.9
-     - +14.7
-     - +468.3
-     - +3.6
+     - 2,020
+     - 2,627
+     - 320
+     - +160.7
+     - +70.8
+     - +406.8
+     - +27.6
      - 0
      - ``make pnr UNIT=bhr_rls_issue``
 
-Every layout in the table passed the check at both corners, with the clock uncertainty of the constraints. ``bhr_merge`` was laid out on four threads in 184 s of the flow and ``bhr_lane_ctrl`` on two in 85 s. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...`` with ``PNR_CORES=2``, two at a time, on a machine shared with other jobs. Every row is a run on the RTL of this release. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
+Every layout in the table passed the check at both corners, with the clock uncertainty of the constraints. ``make pnr`` over the whole list was not run as one command: each unit was laid out by its own ``make pnr UNIT=...``, two or three at a time, on a machine shared with other jobs. ``bhr_bmu`` with ``PATTERNS=16`` was laid out on three threads in 279 s of the flow, and every other unit on two threads in 38 s (``bhr_rls_issue``) to 206 s (``bhr_csr``). Every row is a run on the RTL of this release. ``bhr_rls_cand`` and ``bhr_rls_issue`` are inside the layout of ``bhr_rls`` and were also laid out alone, but they are not in ``PNR_LIST``.
 
 Cells, area and slack are those of the routed layout after extraction, without fill, tap and decap cells. Area counts the macros, and for ``bhr_rls`` the whole die of each part (about 6,400 um\ :sup:`2` each). DRC is the number of violations of the router and of the final check together. Slew, capacitance and fan-out limits are reported in ``6_finish.rpt``, with no violation in any layout of the table, but ``make pnr`` does not check them.
 
@@ -689,7 +698,7 @@ Every module of ``rtl/bhr_ddnp.f`` is inside a unit that is laid out and proved 
    * - Module
      - Laid out and proved in
    * - ``bhr_ddnp``
-     - Not laid out. The whole design (875,583 cells) is laid out in its units.
+     - Not laid out. The whole design (889,820 cells) is laid out in its units.
    * - ``bhr_rst_sync``
      - Not laid out. Two flops, instantiated only in ``bhr_ddnp``
    * - ``bhr_ingress``, ``bhr_ingress_intake``, ``bhr_ingress_sched``, ``bhr_ingress_reader``, ``bhr_ingress_stream``
@@ -725,6 +734,7 @@ Note these limits of the layouts:
 
 - A BMU with 16 pattern units drives its parity and snapshot nets into half the loads of the full unit. Its pattern units are identical, so the layout shows every path of one pattern unit, but the fan-out of these nets must be judged from ``make synth``.
 - Paths between units are checked only in ``make synth`` and through the port budgets of the constraints. A unit laid out alone gives 30% of the period to each side of every port, which is stricter than most internal ports need.
+- The driver and the load of every port are assumed (a ``BUFx2_ASAP7_75t_R`` and 100 um of route), not taken from a floorplan of the whole design. A port whose neighbour lies farther away sees a slower edge and a larger load.
 - Setup and hold slack keep the 25 ps and 10 ps of clock uncertainty of the constraints for jitter and unmodelled skew, and no more.
 
 Equivalence and gate-level simulation
@@ -750,7 +760,7 @@ The reference writes a value that the RTL leaves open as x, and by default the n
 
 ``EQUIV_FROM=synth`` proves the netlist of synthesis instead of the routed one, for a unit that is not laid out. ``EQUIV_RESET=1`` holds both designs in reset first and compares them only from there, which is a weaker claim. The result line then says so.
 
-Every run below proved the routed netlist of the layouts above from power-up, without a reset, with one thread (``TOOL_THREADS=1``). For every unit the netlist of synthesis was byte for byte the one that was laid out.
+Every run below proved the routed netlist of the layouts above from power-up, without a reset, on two threads (``TOOL_THREADS=2``, the default). For every unit the netlist of synthesis was byte for byte the one that was laid out.
 
 .. list-table::
    :header-rows: 1
@@ -761,46 +771,46 @@ Every run below proved the routed netlist of the layouts above from power-up, wi
      - Run time of the proof
    * - ``make equiv UNIT=bhr_csr``
      - equivalent
-     - 49 s
+     - 16 s
    * - ``make equiv UNIT=bhr_lane_acs``
      - equivalent
-     - 24 s
+     - 4 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=CHAINED=1``
      - equivalent
-     - 23 s
+     - 3 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS=BACKWARD=1``
      - equivalent
-     - 4 s
+     - 3 s
    * - ``make equiv UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'``
      - equivalent
-     - 7 s
+     - 3 s
    * - ``make equiv UNIT=bhr_lane_llr``
      - equivalent
-     - 36 s
+     - 8 s
    * - ``make equiv UNIT=bhr_lane_ctrl`` (4 macros)
      - equivalent
-     - 2 s
+     - 1 s
    * - ``make equiv UNIT=bhr_ingress`` (4 macros)
      - equivalent
-     - 38 s
+     - 8 s
    * - ``make equiv UNIT=bhr_bmu PARAMS=PATTERNS=16``
      - equivalent
-     - 158 s
+     - 33 s
    * - ``make equiv UNIT=bhr_merge`` (x of the RTL as any value)
      - equivalent
-     - 26 s
+     - 22 s
    * - ``make equiv UNIT=bhr_coef`` (4 macros)
      - equivalent
-     - 104 s
+     - 30 s
    * - ``make equiv UNIT=bhr_rls_gain``
      - equivalent
-     - 34 s
+     - 9 s
    * - ``make equiv UNIT=bhr_rls_pupdate``
      - equivalent
-     - 20 s
+     - 8 s
    * - ``make equiv UNIT=bhr_rls`` (gain and P update as boxes)
      - equivalent
-     - 74 s
+     - 10 s
 
 The machine was shared with other work, so the run times are only a guide. Before ``EQUIV_X_ANY``, no proof of the merge gave an answer, because the checker found no relation between the registers that held whatever the x reads held. ``make equiv UNIT=bhr_merge EQUIV_BUDGET=3600`` on the routed netlist gave up after 1,748 s, and a run with ``EQUIV_RESET=1`` was stopped after about 2,250 s once the cause was known. A merge of 8-bit windows, synthesized from a copy of the package and laid out whole (6,991 cells, every check passed), gave no answer either, after 793 s without a reset and after 1,538 s with one. Earlier, the netlist of synthesis of the merge had given no answer after 1,787 s without a reset and 1,800 s with one. A proof of the whole BMU (``make equiv UNIT=bhr_bmu EQUIV_FROM=synth``) was stopped after 868 s without an answer.
 
@@ -834,7 +844,7 @@ The following are not checked at gate level:
 
 ``make gatereset`` runs ``tb_gate_reset`` (``dv/gate``). It drives every input to its idle value and pulls ``rst_ni`` low before the first clock edge, holds it for 8 cycles and releases it. One time unit before every rising edge, from the first on, it checks that ``s_axis_tready_o``, ``m_axis_tvalid_o``, ``status_ready_o``, ``pready_o`` and ``pslverr_o`` are neither X nor Z, and that no ready or valid output is high while ``rst_ni`` is low. It keeps checking for 2,000 cycles after the release, then reads the ID register once and compares it with the value of the specification. ``rst_ni`` reaches the design through the two-flop reset synchronizer, which clears at once and releases the internal reset two rising edges after ``rst_ni`` rises, so the window covers the release of every register. A copy of the netlist whose synchronizer had lost its reset, a deliberate test fault that is not part of the design, gave an unknown ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``status_ready_o`` in every cycle and failed.
 
-The runs below used the netlist of ``make synth`` on the RTL of this release (885,701 cells, 16 macros), which keeps the ports of every unit.
+The runs below used the netlist of ``make synth`` on the RTL of this release (889,820 cells, 16 macros), which keeps the ports of every unit.
 
 .. list-table::
    :header-rows: 1
@@ -845,7 +855,7 @@ The runs below used the netlist of ``make synth`` on the RTL of this release (88
      - Run time
    * - ``make gatesim`` (``adapt_training_basic``, 28,333 cycles)
      - passed
-     - 65 s
+     - 28 s
    * - ``make gatereset`` (2,025 cycles)
      - passed
-     - 12 s
+     - 3 s

@@ -121,7 +121,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 96.6% of its branches as lcov counts them (2,153 of 2,159 lines, 789 of 790 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
 | Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their RTL before the branch cost's cap moved to the quadratic term: 369 mutants, 309 killed, 7 did not build, 53 equivalent by reasoning | `make probe` |
-| Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +31.3 ps in the timing report, total negative slack 0, synthesizer's layout estimate +96 ps | `make synth` |
+| Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +24.7 ps in the timing report, total negative slack 0, synthesizer's layout estimate +2 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 14 units passed (table below), `bhr_merge` among them laid out whole past the specification's 40,000 cells; every module but the top and its reset synchronizer lies inside one of them | `make pnr` |
 | Routed netlists equal to their RTL | proved | 14 of 14 laid-out units proved, `bhr_merge` with the values that its RTL leaves open (reads past an array's end) taken as any value | `make equiv` |
 | Netlist of the whole design in a top-level test, and out of reset from X | passes, every control output known | passed (`adapt_training_basic`, 28,333 cycles), and every control output known for 2,000 cycles after reset | `make gatesim`, `make gatereset` |
@@ -131,7 +131,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Candidate rules (training and decision-directed, threshold on all five magnitudes, erasure margin, sector bounds, first eligible bit) | proved | proved by induction at full size | `make formal` |
 | Merge order, every input bit one LLR in order under any stall | proved | bounded only: 18 cycles at 8-bit windows (CI), 68 cycles at full size (`make formal-full`) | `make formal`, `make formal-full` |
 | Merge latency with the output ready | | every LLR within 3W/2 cycles of its write, bounded to 16 cycles at 4-bit windows (CI) and 20 (`make formal-full`) | `make formal`, `make formal-full` |
-| Size | | 885,701 cells, 150,188 registers, 129,627 um^2 with 16 register-file macros | `make synth` |
+| Size | | 889,820 cells, 151,448 registers, 130,239 um^2 with 16 register-file macros | `make synth` |
 | Fixed-point study, integer model on 40 channel sectors and 8 white-noise sectors | | 5.6 x 10^-5 mismatch and every LLR within 1 LSB on the channel, no mismatch and every LLR within 1 LSB on white noise | `make study` |
 
 ## Layout
@@ -140,20 +140,20 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 
 | Unit | Parameters | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bhr_ingress` | | 13,660 and 4 macros | 2,889 | +541.4 | +26.2 | +591.9 | +8.7 | 0 | `make pnr UNIT=bhr_ingress` |
-| `bhr_bmu` | `PATTERNS=16` | 48,526 | 6,309 | +335.4 | +37.2 | +752.4 | +10.0 | 0 | `make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16` |
-| `bhr_lane_acs` | | 7,853 | 931 | +487.2 | +17.8 | +563.2 | +16.3 | 0 | `make pnr UNIT=bhr_lane_acs` |
-| `bhr_lane_acs` | `CHAINED=1` | 10,869 | 1,205 | +390.5 | +18.5 | +511.0 | +21.3 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1` |
-| `bhr_lane_acs` | `BACKWARD=1` | 7,910 | 936 | +482.5 | +16.3 | +561.4 | +14.9 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
-| `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 10,577 | 1,186 | +388.2 | +16.1 | +510.4 | +20.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
-| `bhr_lane_llr` | | 18,240 | 2,411 | +878.6 | +40.7 | +1004.3 | +12.5 | 0 | `make pnr UNIT=bhr_lane_llr` |
-| `bhr_lane_ctrl` | | 4,790 and 4 macros | 1,461 | +642.7 | +21.5 | +826.8 | +12.8 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
-| `bhr_coef` | | 52,450 and 4 macros | 7,821 | +241.3 | +37.6 | +516.7 | +14.5 | 0 | `make pnr UNIT=bhr_coef` |
-| `bhr_csr` | | 20,799 | 3,114 | +299.9 | +41.2 | +470.3 | +10.7 | 0 | `make pnr UNIT=bhr_csr` |
-| `bhr_rls_gain` | | 21,109 | 2,650 | +463.0 | +25.0 | +824.7 | +10.9 | 0 | `make pnr UNIT=bhr_rls_gain` |
-| `bhr_rls_pupdate` | | 20,976 | 2,592 | +453.7 | +41.9 | +818.1 | +12.7 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
-| `bhr_rls` | the two parts as macros | 47,187 and 2 parts | 19,438 | +204.4 | +37.2 | +436.2 | +9.8 | 0 | `make pnr UNIT=bhr_rls` |
-| `bhr_merge` | | 48,692 | 6,968 | +572.3 | +39.4 | +609.3 | +21.0 | 0 | `make pnr UNIT=bhr_merge` |
+| `bhr_ingress` | | 13,003 and 4 macros | 2,822 | +448.2 | +39.5 | +553.6 | +12.3 | 0 | `make pnr UNIT=bhr_ingress` |
+| `bhr_bmu` | `PATTERNS=16` | 43,801 | 5,931 | +330.9 | +35.2 | +775.4 | +8.8 | 0 | `make pnr UNIT=bhr_bmu PARAMS=PATTERNS=16` |
+| `bhr_lane_acs` | | 6,674 | 854 | +309.9 | +60.5 | +487.0 | +33.7 | 0 | `make pnr UNIT=bhr_lane_acs` |
+| `bhr_lane_acs` | `CHAINED=1` | 9,046 | 1,110 | +251.7 | +52.0 | +443.1 | +37.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=CHAINED=1` |
+| `bhr_lane_acs` | `BACKWARD=1` | 6,675 | 855 | +311.5 | +62.6 | +486.7 | +34.8 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS=BACKWARD=1` |
+| `bhr_lane_acs` | `BACKWARD=1 CHAINED=1` | 9,157 | 1,114 | +246.1 | +49.9 | +445.3 | +36.5 | 0 | `make pnr UNIT=bhr_lane_acs PARAMS='BACKWARD=1 CHAINED=1'` |
+| `bhr_lane_llr` | | 15,401 | 2,210 | +849.8 | +14.3 | +985.6 | +6.8 | 0 | `make pnr UNIT=bhr_lane_llr` |
+| `bhr_lane_ctrl` | | 3,480 and 4 macros | 1,346 | +605.6 | +37.0 | +803.8 | +11.4 | 0 | `make pnr UNIT=bhr_lane_ctrl` |
+| `bhr_coef` | | 48,626 and 4 macros | 7,480 | +405.3 | +44.3 | +535.0 | +13.4 | 0 | `make pnr UNIT=bhr_coef` |
+| `bhr_csr` | | 19,504 | 3,005 | +249.4 | +36.0 | +455.7 | +10.2 | 0 | `make pnr UNIT=bhr_csr` |
+| `bhr_rls_gain` | | 20,645 | 2,593 | +384.5 | +40.7 | +782.6 | +11.7 | 0 | `make pnr UNIT=bhr_rls_gain` |
+| `bhr_rls_pupdate` | | 20,135 | 2,499 | +342.2 | +37.9 | +772.7 | +14.1 | 0 | `make pnr UNIT=bhr_rls_pupdate` |
+| `bhr_rls` | the two parts as macros | 46,498 and 2 parts | 19,144 | +70.1 | +31.8 | +371.8 | +8.9 | 0 | `make pnr UNIT=bhr_rls` |
+| `bhr_merge` | | 46,772 | 6,761 | +463.7 | +60.1 | +561.6 | +24.1 | 0 | `make pnr UNIT=bhr_merge` |
 
 Cells are those of the routed layout, without fill, tap and decap cells. The specification's 40,000 cells is the size past which a unit may be laid out reduced or in parts. `bhr_merge` (43,863 cells in synthesis) is past it and is laid out whole, and `make pnr` notes such a unit instead of refusing it. Every module of `rtl/bhr_ddnp.f` lies inside a unit of the table except `bhr_ddnp` and `bhr_rst_sync`, and `bhr_lane` only connects its submodules (*Synthesis*, section *Parts of the design that are not laid out*, lists the unit of each module).
 
@@ -161,8 +161,8 @@ Cells are those of the routed layout, without fill, tap and decap cells. The spe
 
 Each line is a missed target, a part of the work not done, or a weakness found during the work. No test is known to fail.
 
-- The clock is met in the whole design by 31.3 ps after 25 ps of clock uncertainty, in the timing report of `make synth`. Paths whose RTL did not change moved by up to 145 ps between builds (the per-pattern counter select of the statistics, from +134.3 ps to -11.1 ps), so a later build can miss again. The synthesizer builds a plain add between registers as a chain of full adders that meets its own estimate of the layout but not the timing report, so the adds of the adaptation pipeline and the per-pattern increment are parallel-prefix adders whose levels carry the `keep` attribute, which another synthesizer may not honour.
-- The whole design is timed only by `make synth`, and paths between units only through the port budgets of the constraints. Laid out alone, `bhr_lane_ctrl` takes its inputs straight into macro pins and registers, so its layout needs about 1,500 hold buffers (4,790 cells against 2,082 in synthesis) and a second hold repair with a raised buffer allowance, without which it missed hold by 20.2 ps at WC.
+- The clock is met in the whole design by 24.7 ps after 25 ps of clock uncertainty, in the timing report of `make synth`, and by 2 ps in the synthesizer's own estimate of the layout. Paths whose RTL did not change moved by up to 145 ps between builds (the per-pattern counter select of the statistics, from +134.3 ps to -11.1 ps), so a later build can miss again. The synthesizer builds a plain add between registers as a chain of full adders that meets its own estimate of the layout but not the timing report, so the adds of the adaptation pipeline and the per-pattern increment are parallel-prefix adders whose levels carry the `keep` attribute, which another synthesizer may not honour.
+- The whole design is timed only by `make synth`, and paths between units only through the port budgets of the constraints. Every input is driven by a `BUFx2_ASAP7_75t_R` through 100 um of route, and every output drives such a route and a pin. These are assumed, not taken from a floorplan of the whole design. Laid out alone, `bhr_lane_ctrl` takes its inputs straight into macro pins and registers, so its layout needs 182 hold buffers with these drivers, and needed about 1,500 and a second hold repair with a raised buffer allowance when its inputs had ideal edges.
 - The merge's RTL reads past the end of its buffer and queue arrays in states that the tests never reach (its pointer assertions check this), and leaves those values open, so its proof takes them as any value. Four earlier proofs that did not (full and 8-bit windows, with and without reset) gave no answer within 793 to 2,250 s. The full 32-pattern BMU and the top level are not proved, and `bhr_lane` is proved only through its submodules.
 - The gate-level runs have no delays and no timing checks, run one test, and reset the netlist only from idle.
 - Throughput meets its limit with no cycle to spare (20,576 cycles back to back), because the 96-cycle schedule cost per sector is the whole margin.
@@ -234,8 +234,8 @@ The limits are the specification's. Figures of the channel were measured on the 
 | Joint gain, both readers against the better reader alone, after LMS | at least 1.5 dB | 1.72 dB (11.51 dB against 9.79 dB) | `make jeq-accuracy-long` |
 | LMS from the reset taps, second sector against the MMSE taps | within 0.5 dB | 0.29 dB short (11.25 dB against 11.53 dB) | `make jeq-accuracy-long` |
 | Output SNR of the RTL against the double-precision model | within 0.3 dB | 0.01 dB at most with `[16, 32, 16]`, also over the 40 long sectors; a sector that slips loses more, as the model does | `make jeq-accuracy`, `make jeq-accuracy-long` |
-| Setup slack at 640 MHz, ASAP7 slow corner, whole block, after 25 ps of clock uncertainty | at least 0 | +101.8 ps, 205,563 cells, 29,493 registers | `make synth TOP=bhr_jeq` |
-| Viterbi alone at 640 MHz (design review E4) | at least 0 | +142 ps, metric loop 702 ps | `make synth TOP=bhr_jeq_vit` |
+| Setup slack at 640 MHz, ASAP7 slow corner, whole block, after 25 ps of clock uncertainty | at least 0 | +88.8 ps, 209,112 cells, 29,575 registers | `make synth TOP=bhr_jeq` |
+| Viterbi alone at 640 MHz (design review E4) | at least 0 | +63.2 ps, on a configuration input into the symbol costs, so the metric loop meets too | `make synth TOP=bhr_jeq_vit` |
 | Mutants of the equalizer's rows | every one killed, at most two waived | 30 rows: 24 killed, 2 waived as equivalent, 1 that does not build, 3 alive (see known issues); the 25 rows of the ten units without a survivor run in CI | `make mutants` |
 | Formal proofs | | both clamps of the timing loop by induction at full size; sample windows read only where written, bounded to 10 cycles at a 32-sample window; one sector out per sector in with its symbol count unless flagged, bounded to 17 cycles at reduced sizes; Viterbi metric spread and compare bounds by induction at 6-bit metrics | `make formal` |
 
@@ -253,5 +253,5 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The LMS has one cycle of its delay budget to spare: a register added on the path from the FIR through the Viterbi and the framing to the LMS would make an update late (its assertion `UpdateOnTime_A` fires), and D_lms would have to grow.
 - The random top-level test finds its mark in fewer than half of its sectors, because it also writes random sync windows, ratios and taps, so it checks data on fewer sectors than its name suggests.
 - The NumPy fixed-point model breaks Viterbi ties a symbol at a time where the specification does so a group at a time, so its dumps differ from the RTL in some sectors (*Measured figures*). The SystemVerilog transaction model follows the specification and is bit-exact with the RTL.
-- The worst paths of the timing, Viterbi and LMS units alone start at input ports with the 30% input budget of the constraints. Inside the whole block their slack is larger.
+- The worst paths of the timing, Viterbi and LMS units alone start at input ports with the 30% input budget, the driving cell and the route load of the constraints. The LMS synthesized alone (`make synth TOP=bhr_jeq_lms`) misses the clock by 81.9 ps in the timing report, on the header input into the tap update, on the stage-2 error word that drives 85 loads without a buffer tree, and on the error input through `cfg_slot_o` (*Equalizer synthesis*). Inside the whole block every unit meets the clock, the LMS by 114 ps.
 - The output FIFO of the framing has 66 entries, and its read pointer indexes the entry array directly. Synthesis warns that a 7-bit index can pass the end of the array and leaves those reads open. The pointers wrap at 65, and an assertion (`PointersInRange_A`) checks that they never pass it.
