@@ -177,8 +177,8 @@ The unit takes one record every cycle and has a fixed latency of 9 cycles. The t
    * - Worst setup slack of every other stage
      - at least +215.8 ps (stage 4), and above +385 ps in stages 8 and 9
    * - Cells of the eight instances in the full design (``make synth``)
-     - 621,644
+     - 645,488
    * - Worst setup slack in the full design (``make synth``)
-     - +97.4 ps (stage 4, the magnitude and the rows of its square)
+     - +24.7 ps (stage 5, the error into the rows of its square)
 
-The two figures of the full design are from a build with 15-bit metrics and the cap on the whole channel cost, and were not measured again. Each stage keeps at least 200 ps of the period in the unit alone, because the full design times longer wires and its figures move by 100 ps or more between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.
+Each stage keeps at least 200 ps of the period in the unit alone, because the full design times longer wires and its figures move by 100 ps or more between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.

@@ -262,7 +262,7 @@ Cover points record back-to-back slots with a B job, F and B starting from an ac
 Synthesis
 ---------
 
-The table gives the figures of the two lanes in the whole design (``make synth``, 600 MHz, ASAP7 RVT cells at the slow corner, before layout), from a build with 15-bit metrics that was not repeated. The lane figure includes its four BMUs, whose own figures are in *Branch metric unit*.
+The table gives the figures of the two lanes in the whole design (``make synth``, 600 MHz, ASAP7 RVT cells at the slow corner, before layout, after 25 ps of clock uncertainty). The lane figure includes its four BMUs, whose own figures are in *Branch metric unit*.
 
 .. list-table::
    :header-rows: 1
@@ -271,16 +271,19 @@ The table gives the figures of the two lanes in the whole design (``make synth``
      - Cells (both lanes)
      - Worst slack in the synthesis report
    * - Lane with its BMUs
-     - 585,416
-     - -219.7 ps (a BMU multiply)
+     - 707,278
+     - +24.7 ps (a BMU square)
    * - Recursion engines (eight)
-     - 27,758
-     - -160.1 ps (start select of F to its metric register)
+     - 38,004
+     - +42.8 ps (start select of F to its metric register)
    * - LLR formers (two)
-     - 17,570
-     - +131.8 ps (minima to ext)
+     - 19,814
+     - +40.1 ps (minima to ext)
+   * - Step control and alpha buffers (two)
+     - 3,962 and 8 macros
+     - +781.9 ps
 
-The engines fail only in the whole design, where the synthesizer builds them to the period that the BMU multiplies reach. Synthesized alone with 16-bit metrics (``make synth TOP=... SYNTH_UNITS=``) they leave about 1 ns of the period unused: a plain forward engine reaches 581 ps and a chained backward one 710 ps by the layout estimate, the LLR former 519 ps and the step control 655 ps. In the timing report, after the clock uncertainty, their worst slacks are +535.4 ps, +471.2 ps, +1,033.5 ps and +660.3 ps, and the step control maps the 256-bit alpha words onto four macros.
+In the whole design the synthesizer builds the engines and the LLR former to the period that the BMU multiplies reach. Synthesized alone with 16-bit metrics (``make synth TOP=... SYNTH_UNITS=``) they leave about 1 ns of the period unused: a plain forward engine reaches 581 ps and a chained backward one 710 ps by the layout estimate, the LLR former 519 ps and the step control 655 ps. In the timing report, after the clock uncertainty, their worst slacks are +535.4 ps, +471.2 ps, +1,033.5 ps and +660.3 ps, and the step control maps the 256-bit alpha words onto four macros.
 
 Layout
 ------
