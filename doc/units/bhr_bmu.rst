@@ -179,6 +179,6 @@ The unit takes one record every cycle and has a fixed latency of 9 cycles. The t
    * - Cells of the eight instances in the full design (``make synth``)
      - 645,488
    * - Worst setup slack in the full design (``make synth``)
-     - +24.7 ps (stage 5, the error into the rows of its square)
+     - +24.7 ps (stage 4, the magnitude and the rows of its square)
 
 Each stage keeps at least 200 ps of the period in the unit alone, because the full design times longer wires and its figures move by 100 ps or more between runs. The carry-save stages cost about 350 cells more in each pattern unit than products that end in one stage.
