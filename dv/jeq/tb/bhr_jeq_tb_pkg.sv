@@ -1836,6 +1836,18 @@ package bhr_jeq_tb_pkg;
       if (!s.modeled || !s.res.found)
         env.scoreboard.error($sformatf("sector %0d: the model found no mark", seq));
     endfunction
+
+    // Check LOST_COUNT and STATUS.LOST against one expected lost sector or none
+    task expect_lost_registers(bit expect_lost);
+      logic [31:0] data;
+      env.read(RegLostCount, data);
+      if (data != 32'(expect_lost))
+        env.scoreboard.error($sformatf("LOST_COUNT %0d, expected %0d", data, expect_lost));
+      env.read(RegStatus, data);
+      if (data[StatusLost] != expect_lost)
+        env.scoreboard.error($sformatf(
+                             "STATUS.LOST %0d, expected %0d", data[StatusLost], expect_lost));
+    endtask
   endclass
 
   // A few ordinary sectors
@@ -2199,13 +2211,7 @@ package bhr_jeq_tb_pkg;
       // Release the output, then check the probe's fate at the ports
       env.sink.parked = 0;
       env.drain();
-      env.read(RegLostCount, data);
-      if (data != 32'(expect_lost))
-        env.scoreboard.error($sformatf("LOST_COUNT %0d, expected %0d", data, expect_lost));
-      env.read(RegStatus, data);
-      if (data[StatusLost] != expect_lost)
-        env.scoreboard.error($sformatf(
-                             "STATUS.LOST %0d, expected %0d", data[StatusLost], expect_lost));
+      expect_lost_registers(expect_lost);
       env.read(RegSectorCount, data);
       if (data != SLOTS + 1)
         env.scoreboard.error($sformatf("SECTOR_COUNT %0d, expected %0d", data, SLOTS + 1));
@@ -2319,13 +2325,7 @@ package bhr_jeq_tb_pkg;
       expect_found(0);
       if (probe_at > 0) begin
         s = env.scoreboard.sectors[SLOTS];
-        env.read(RegLostCount, data);
-        if (data != 32'(expect_lost))
-          env.scoreboard.error($sformatf("LOST_COUNT %0d, expected %0d", data, expect_lost));
-        env.read(RegStatus, data);
-        if (data[StatusLost] != expect_lost)
-          env.scoreboard.error($sformatf(
-                               "STATUS.LOST %0d, expected %0d", data[StatusLost], expect_lost));
+        expect_lost_registers(expect_lost);
         if (expect_lost && (s.lost != 1 || s.out_data.size() != 0))
           env.scoreboard.error("the probe in the cycle of the report was not lost");
         if (!expect_lost && (s.lost != 2 || !s.closed))
