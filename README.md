@@ -155,7 +155,7 @@ Each unit is synthesized alone and laid out from that netlist by the stock OpenR
 | `bhr_rls` | the two parts as macros | 46,498 and 2 parts | 19,144 | +70.1 | +31.8 | +371.8 | +8.9 | 0 | `make pnr UNIT=bhr_rls` |
 | `bhr_merge` | | 46,772 | 6,761 | +463.7 | +60.1 | +561.6 | +24.1 | 0 | `make pnr UNIT=bhr_merge` |
 
-Cells are those of the routed layout, without fill, tap and decap cells. The specification's 40,000 cells is the size past which a unit may be laid out reduced or in parts. `bhr_merge` (43,863 cells in synthesis) is past it and is laid out whole, and `make pnr` notes such a unit instead of refusing it. Every module of `rtl/bhr_ddnp.f` lies inside a unit of the table except `bhr_ddnp` and `bhr_rst_sync`, and `bhr_lane` only connects its submodules (*Synthesis*, section *Parts of the design that are not laid out*, lists the unit of each module).
+Cells are those of the routed layout, without fill, tap and decap cells. The specification's 40,000 cells is the size past which a unit may be laid out reduced or in parts. `bhr_merge` (44,777 cells in synthesis with the port drivers and loads) is past it and is laid out whole, and `make pnr` notes such a unit instead of refusing it. Every module of `rtl/bhr_ddnp.f` lies inside a unit of the table except `bhr_ddnp` and `bhr_rst_sync`, and `bhr_lane` only connects its submodules (*Synthesis*, section *Parts of the design that are not laid out*, lists the unit of each module).
 
 ## Known issues
 
