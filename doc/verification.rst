@@ -424,7 +424,7 @@ After an RTL edit you move the range to the lines that now hold the fragment, an
 Figures
 ~~~~~~~
 
-``make coverage`` on this release ran the 69 tests of the detector under Verilator and passed every check. Inside ``.ci/run`` on two cores of a loaded machine it took 21 minutes, and the last of its six testbench builds was done after 10. The figures are lcov's.
+``make coverage`` on this release ran the 69 tests of the detector under Verilator and passed every check. Inside ``.ci/run`` on all eight cores of the machine it took 921 s. The figures are lcov's.
 
 .. list-table::
    :header-rows: 1
@@ -432,15 +432,15 @@ Figures
    * - Figure
      - Result
    * - Lines of the design files
-     - 2,153 of 2,159 (99.7%), every file at least 95.1% (``bhr_bmu_pattern``, 116 of 122, measured in ``tb_bmu``)
+     - 2,143 of 2,149 (99.7%), every file at least 94.7% (``bhr_bmu_pattern``, 108 of 114, measured in ``tb_bmu``)
    * - Branches of the design files
-     - 789 of 790 (99.9%), every file at least 96.6% (``bhr_lane_llr``, 28 of 29, whose magnitude clamp ``mag_full > MagMax`` was never taken)
+     - 791 of 791 (100%)
    * - Exclusions
      - 51 line ranges, every fragment on its line
    * - Cover properties of the design
      - 49 of 49 hit
    * - Covergroup bins of the testbenches
-     - 327 of 327 hit
+     - 339 of 339 hit
    * - Points listed as never hit
      - none
 

@@ -118,7 +118,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Bit errors of the learned bank against one shared predictor set, four training sectors, ten test sectors | at least 25% fewer | 40.3% fewer (5,382 against 9,008 of 409,600) | `make adaptation` |
 | Learned taps against a double-precision RLS fed the same updates | within 0.05 | within 0.00087 | `make adaptation` |
 | All-features regression, at least 100 sectors a seed | every check passes | 3 seeds in CI and 24 more (1001 to 1024) passed, three of them on a second run (two time-outs under memory pressure, one corner check of the test corrected) | `make test` (`regress_a` to `regress_c`), `make regress SEEDS=24` |
-| Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 95.1% of its lines and 96.6% of its branches as lcov counts them (2,153 of 2,159 lines, 789 of 790 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 327 of 327 covergroup bins hit, none listed | `make coverage` |
+| Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 94.7% of its lines and 100% of its branches as lcov counts them (2,143 of 2,149 lines, 791 of 791 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 339 of 339 covergroup bins hit, none listed | `make coverage` |
 | Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
 | Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their RTL before the branch cost's cap moved to the quadratic term: 369 mutants, 309 killed, 7 did not build, 53 equivalent by reasoning | `make probe` |
 | Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +24.7 ps in the timing report, total negative slack 0, synthesizer's layout estimate +2 ps | `make synth` |
