@@ -321,6 +321,11 @@ COVERAGE_UNHIT := dv/coverage_unhit.txt
 # alone and the compiler up to 3 GB for each of its pieces, and six builds at once ran out of
 # 23 GB of memory.
 COVERAGE_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? 3 : $(JOBS) )))
+# A test's wall-clock limit under coverage
+# The instrumented builds run the regression seeds about three times as long as the simulator
+# of make test, and on two cores regress_c ran past the usual 600 s. The testbench's cycle
+# watchdog still ends a test that hangs.
+COVERAGE_TEST_TIMEOUT ?= 1800
 COVERAGE_TESTS := $(foreach test,$(TESTS) $(UNIT_TESTS),$(call test_name,$(test)))
 RTL_SOURCES = $(filter %.sv,$(shell sed -e 's://.*::' $(DDNP_RTL_LIST) 2>/dev/null))
 COVERAGE_BENCHES = $(shell grep -rlw --include='*.sv' --include='*.svh' --exclude-dir=jeq \
@@ -354,7 +359,8 @@ coverage:
 	@rm -rf $(COVERAGE_DIR) $(BUILD)/test/verilator-coverage
 	@mkdir -p $(COVERAGE_DIR)
 	@$(call coverage_exclusions_cmd,$(COVERAGE_EXCLUSIONS))
-	@$(MAKE) --no-print-directory coverage-tests SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS); \
+	@$(MAKE) --no-print-directory coverage-tests SIM=verilator COVERAGE=1 JOBS=$(COVERAGE_JOBS) \
+	  TEST_TIMEOUT=$(COVERAGE_TEST_TIMEOUT); \
 	status=$$?; \
 	data=($(BUILD)/test/verilator-coverage/*.dat); \
 	if [ ! -f "$${data[0]}" ]; then echo "No coverage data was written"; exit 1; fi; \
