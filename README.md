@@ -82,21 +82,21 @@ To measure CI on two cores, start it in a fresh clone with an empty home folder:
 env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
 ```
 
-The stage times below were measured by that command in a fresh clone of the detector's work of this release, before the equalizer's last units, proofs and measurements were merged. It ran on two cores of the eight-core machine while other runs kept the machine's load average between 16 and 34. A later run of the whole `.ci/run` of this release, without `taskset`, on all eight cores of the same machine while other runs still used some of it, took 1,411 s: 1,369 s for the detector's steps (coverage 727 s, formal 240 s, test 219 s) and 42 s for `make jeq-accuracy`. The last column gives the times of the run before the coverage builds were cut, also on two cores of a loaded machine.
+The stage times below come from two runs of `.ci/run` in fresh clones of this release with an empty home folder on the eight-core machine, one with all eight cores and one under `taskset -c 0,1`, with nothing else running. In the two-core run `make coverage` failed, because the instrumented build ran `regress_c` past the 600 s limit of a test, and every other step passed. Coverage tests now have 1,800 s each (`COVERAGE_TEST_TIMEOUT`), and the coverage figure of the two-core column comes from `make coverage` with that limit under `taskset -c 2,3`, while the formal and mutant steps of the two-core run used cores 0 and 1. The two-core totals take that figure in place of the failed step.
 
-| Step | Wall time on two cores (s) | Before the cuts (s) |
+| Step | Eight cores (s) | Two cores (s) |
 | --- | --- | --- |
-| `make versions`, `make elab` | 9 | 5 |
-| `make accuracy`, `make adaptation` (105 and 46 s, with `make lint` beside them) | 170 | 107 |
-| `make test` (69 tests of the detector, 57 of the equalizer) | 542 | 488 |
-| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 1,233 | 4,088 |
-| `make formal` (with the equalizer's Viterbi proof) | 564 | 637 |
-| `make mutants` | 248 | 345 |
-| Detector steps, the whole run | 2,766 (46 minutes) | 5,670 (95 minutes) |
+| `make versions`, `make elab` | 11 | 7 |
+| `make accuracy`, `make adaptation` (with `make lint` beside them) | 87 | 105 |
+| `make test` (69 tests of the detector, 71 of the equalizer) | 236 | 418 |
+| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 921 | 2,830 |
+| `make formal` (with the equalizer's proofs) | 348 | 947 |
+| `make mutants` | 159 | 562 |
+| Detector steps | 1,773 (30 minutes) | 4,869 (81 minutes) |
+| `make jeq-accuracy` | 48 | 73 |
+| Whole run | 1,821 | 4,942 (82 minutes) |
 
-The detector's steps miss 45 minutes on two cores by about a minute (see *Known issues*). The six coverage builds were done 10 minutes into the coverage step, where they had taken 42 minutes. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. Built alone on two cores of a quieter machine, `tb_top` took 5 minutes, where it had taken 40 in CI. Most of the coverage step is now the 51 top-level tests under Verilator, which took 1,021 s of test time on two jobs. An earlier run without the `-O0` builds, under a load average of up to 42, took 66 minutes, 33 of them in `make coverage`, so these times depend much on what else the machine runs. In this run `make test` failed on 14 of the equalizer's tests and `make mutants` stopped on m040, whose line of `bhr_rls_gain` had moved and which now points at its present line, and every other step passed.
-
-The equalizer's share was timed apart, step by step under `taskset -c 0,1` on the same loaded machine: its tests of `make test` took 51 s, its Viterbi proof 137 s and its three other proofs about 200 s of `make formal`, its mutant rows 70 s of `make mutants`, and `make jeq-accuracy` about 70 s, about 9 minutes in all against the 30 it may take. `make jeq-accuracy` is the only step of its own in `.ci/run`, and the stage table lists it apart.
+On two cores the detector's steps miss their 45 minutes (see *Known issues*). The instrumented builds run the top-level tests two to three times as long on two cores as on eight, and the regression seeds alone take 380 to 600 s each there. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. The equalizer's own step is `make jeq-accuracy`, and its tests and proofs run inside `make test` and `make formal`.
 
 ## Measured results
 
@@ -180,7 +180,7 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The mutation probe of the BMU and lane was run on their RTL before the branch cost's cap moved to the quadratic term and the metrics grew to 16 bits. Its rows follow their lines, 13 rows whose lines the change removed left the table, and the probe was not run again on these units (*Verification*, section *Mutation probe*).
 - The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of the BMU and lane met only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
-- The detector's steps of `.ci/run` took 46 minutes on two cores of a loaded machine, against 45, after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). An earlier run under a heavier load took 66 minutes. The coverage step took 21 minutes, most of it in the top-level tests under Verilator, and `make test` and `make formal` also run the equalizer's tests and proofs. On eight cores the whole run took 24 minutes.
+- The detector's steps of `.ci/run` take about 81 minutes on two cores, against 45, and missed the limit after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). The coverage step takes 47 minutes of it, most of that in the top-level tests under Verilator, whose three regression seeds take 400 to 510 s each, and `make formal` takes 16 minutes. `make test` and `make formal` also run the equalizer's tests and proofs. The whole run stays within two hours on two cores, and takes 30 minutes on eight.
 
 ## Equalizer
 
