@@ -55,15 +55,13 @@ PYTHON ?= python3
 STUDY_ARGS ?=
 ACCURACY_ARGS ?=
 
-# Units whose mutants run in CI
-MUTANT_UNITS ?= bhr_ingress_intake bhr_ingress_sched bhr_ingress_reader bhr_ingress_stream \
-  bhr_bmu_pattern bhr_lane_ctrl bhr_lane_llr bhr_merge bhr_merge_fifo bhr_coef bhr_coef_access \
-  bhr_coef_conv bhr_coef_init bhr_coef_status bhr_csr bhr_csr_quality bhr_rls bhr_rls_cand \
-  bhr_rls_issue bhr_rls_math bhr_rls_gain bhr_rls_recip bhr_jeq_csr bhr_jeq_frame_sync \
-  bhr_jeq_frame_out bhr_jeq_frame_fifo bhr_jeq_frame_sse bhr_jeq_interp bhr_jeq_zps \
-  bhr_jeq_vit_branch bhr_jeq_vit_surv bhr_jeq_lms_grad
+# Units whose mutants run, every unit of the table when empty, and the block whose rows run, both
+# blocks when empty
+MUTANT_UNITS ?=
+MUTANT_BLOCK ?=
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 600
+MUTANT_PROOF_TIMEOUT ?= 1800
 
 include tools/tools.mk
 include dv/tests.mk
@@ -106,7 +104,7 @@ COVERAGE_DIR := $(BUILD)/coverage
   lint-verilator-block lint-slang-block elab-block \
   coverage formal formal-full formal-proofs formal-proofs-full formal-sim mutants probe study \
   accuracy accuracy-long adaptation synth pnr versions clean FORCE \
-  equiv equiv-stages gatesim gatereset gate-netlist
+  equiv equiv-stages mutant-equiv gatesim gatereset gate-netlist
 
 help:
 	@echo "Targets:"
@@ -121,7 +119,7 @@ help:
 	@echo "  coverage    the detector's tests under Verilator: lines, branches and cover points"
 	@echo "  formal      the proofs of formal/*.sby but those named *_full, then their harnesses"
 	@echo "  formal-full every proof of formal/*.sby, then the harnesses (not in CI)"
-	@echo "  mutants     the mutant table rows of MUTANT_UNITS"
+	@echo "  mutants     every row of the mutant table, or the rows of MUTANT_UNITS"
 	@echo "  probe       mutation probe of the control units (PROBE_ARGS, not in CI)"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
@@ -380,8 +378,9 @@ coverage:
 
 # Mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) --sim $(SIM)
+	$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --block '$(MUTANT_BLOCK)' \
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
+	  --sim $(SIM)
 
 # Mutation probe of the control units, outside CI
 PROBE_JOBS ?= 3
@@ -582,8 +581,54 @@ else
 	[ $$status -eq 0 ]
 endif
 
+# Equivalence of a mutant, run in its folder by dv/mutants/run.py
+# The mutated RTL of this folder is synthesized once, and the netlist is proved from reset against
+# that RTL (synthesis is right) and against the unchanged RTL of EQUIV_REF_ROOT (the fault is not
+# seen at the ports of UNIT). Call it with TOP=UNIT, so that the file list is the unit's block.
+EQUIV_REF_ROOT ?=
+MUTANT_EQUIV_DIR = $(EQUIV_ROOT)/mutant-$(UNIT)
+mutant-equiv: EQUIV_RESET := 1
+mutant-equiv:
+	@if [ -z "$(UNIT)" ] || [ "$(UNIT)" != "$(TOP)" ] || [ ! -d "$(EQUIV_REF_ROOT)/rtl" ]; then \
+	  echo "make mutant-equiv: give UNIT, TOP equal to it and EQUIV_REF_ROOT with an rtl/ folder"; \
+	  exit 1; fi
+	@rm -rf $(MUTANT_EQUIV_DIR) $(MUTANT_EQUIV_DIR).result
+	@mkdir -p $(MUTANT_EQUIV_DIR)/mutated/in $(MUTANT_EQUIV_DIR)/unchanged/in
+	@echo "Synthesizing the mutated $(UNIT) with its inner stages"
+	@$(MAKE) --no-print-directory equiv-stages TOP=$(UNIT) SYNTH_UNITS= SYNTH_BLACKBOXES= \
+	  SYNTH_DIR=$(MUTANT_EQUIV_DIR)/synth STAGES_DIR=$(MUTANT_EQUIV_DIR)/stages \
+	  > $(MUTANT_EQUIV_DIR)/synth.log 2>&1 || { tail -n 20 $(MUTANT_EQUIV_DIR)/synth.log; \
+	  echo "failed: synthesis" > $(MUTANT_EQUIV_DIR).result; exit 1; }
+	@echo "Writing the references of the mutated and the unchanged RTL"
+	@$(call equiv_ref_cmd,$(UNIT),,$(MUTANT_EQUIV_DIR)/mutated/in/ref.v,$(strip \
+	  $(MUTANT_EQUIV_DIR)/mutated/findings.txt),) > $(MUTANT_EQUIV_DIR)/mutated/ref.log 2>&1 && \
+	cd $(EQUIV_REF_ROOT) && $(call equiv_ref_cmd,$(UNIT),,$(abspath \
+	  $(MUTANT_EQUIV_DIR))/unchanged/in/ref.v,$(abspath $(MUTANT_EQUIV_DIR))/unchanged/findings.txt,) \
+	  > $(abspath $(MUTANT_EQUIV_DIR))/unchanged/ref.log 2>&1 || { \
+	  echo "failed: reference" > $(abspath $(MUTANT_EQUIV_DIR)).result; exit 1; }
+	@status=0; times=; \
+	for side in mutated unchanged; do \
+	  dir=$(MUTANT_EQUIV_DIR)/$$side; \
+	  grep -E '$(equiv_findings_re)' $$dir/findings.txt | sed "s/^/Finding of the $$side RTL: /"; \
+	  cp $(MUTANT_EQUIV_DIR)/synth/$(UNIT).v $$dir/in/net.v; \
+	  cp -r $(MUTANT_EQUIV_DIR)/stages $$dir/in/stages; \
+	  $(call equiv_job_cmd,$$dir,$(UNIT)); \
+	  echo "Proving the netlist against the $$side RTL"; \
+	  start=$$(date +%s); \
+	  ( $(call equiv_run_cmd,$$dir) ) > $$dir/run.log 2>&1; code=$$?; \
+	  elapsed=$$(( $$(date +%s) - start )); \
+	  grep -E '$(equiv_verdict_re)' $$dir/run.log | tail -n 1; \
+	  echo "$$side: exit status $$code after $$elapsed s"; \
+	  times="$$times $$side $$elapsed s"; \
+	  if [ $$code -ne 0 ]; then status=1; fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "passed:$$times, from reset" > $(MUTANT_EQUIV_DIR).result; \
+	else echo "failed:$$times" > $(MUTANT_EQUIV_DIR).result; fi; \
+	cat $(MUTANT_EQUIV_DIR).result; \
+	[ $$status -eq 0 ]
+
 # Synthesis of one unit with its inner stages, called by equiv
-equiv-stages: SYNTH_SDC := syn/constraints.sdc
+equiv-stages: SYNTH_SDC = $(if $(call jeq_module,$(TOP)),$(JEQ_SYNTH_SDC),syn/constraints.sdc)
 equiv-stages: SYNTH_RESET := rst_ni
 equiv-stages:
 	@mkdir -p $(SYNTH_DIR) $(STAGES_DIR)

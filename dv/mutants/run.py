@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -15,11 +16,23 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"
 WORK = Path("build/mutants")
 
 # Repository entries that a mutant folder shares with the repository
-SHARED = ["Makefile", "tools", "dv"]
+SHARED = ["Makefile", "tools", "dv", "syn"]
+
+# Rows of one block share its limit of waived rows
+WAIVED_LIMIT = 2
+BLOCKS = [("bhr_jeq", "bhr_jeq"), ("bhr_ddnp", "")]
+
+# Forms of a proved status
+PROVED_AT = re.compile(r"proved: equivalent at (?P<top>\w+) from reset; \S")
+PROVED_FORMAL = re.compile(r"proved: formal (?P<sby>formal/mutants/[\w.]+\.sby); \S")
 
 
 def code_of(line):
     return line.split("//", 1)[0].strip()
+
+
+def block_of(row):
+    return next(name for name, prefix in BLOCKS if row["unit"].startswith(prefix))
 
 
 def read_table(path):
@@ -39,14 +52,18 @@ def read_table(path):
     return rows
 
 
+def share(folder):
+    for entry in SHARED:
+        os.symlink(os.path.relpath(Path(entry).resolve(), folder), folder / entry)
+
+
 def prepare(row, folder):
     """Copy rtl/ into the mutant folder and apply the change, or return why not."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     shutil.copytree("rtl", folder / "rtl")
-    for entry in SHARED:
-        os.symlink(os.path.relpath(Path(entry).resolve(), folder), folder / entry)
+    share(folder)
 
     target = folder / row["file"]
     if not target.is_file():
@@ -73,10 +90,10 @@ def run_test(folder, test, sim, timeout):
     return run_make(folder, command, result, timeout)
 
 
-def run_make(folder, command, result, timeout):
-    """Run a make command that writes one result file, and return (outcome, seconds)."""
+def run_command(folder, command, timeout, log_name="run.log"):
+    """Run a command in a folder with a wall-clock limit, and return (exit status, seconds)."""
     start = time.monotonic()
-    with open(folder / "run.log", "w") as log:
+    with open(folder / log_name, "w") as log:
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
@@ -84,8 +101,15 @@ def run_make(folder, command, result, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "time-out", time.monotonic() - start
-    seconds = time.monotonic() - start
+            return None, time.monotonic() - start
+    return process.returncode, time.monotonic() - start
+
+
+def run_make(folder, command, result, timeout):
+    """Run a make command that writes one result file, and return (outcome, seconds)."""
+    status, seconds = run_command(folder, command, timeout)
+    if status is None:
+        return "time-out", seconds
     if not result.is_file():
         return "error: no result, see " + str(folder / "run.log"), seconds
     verdict = result.read_text().split("\n", 1)[0]
@@ -95,36 +119,88 @@ def run_make(folder, command, result, timeout):
     return outcome, seconds
 
 
-def mutant(row, sim, timeout):
+def run_proof(row, folder, timeout):
+    """Run the proof that a proved row names, and return (outcome, seconds)."""
+    status = row["status"]
+    at = PROVED_AT.match(status)
+    formal = PROVED_FORMAL.match(status)
+    if at:
+        top = at.group("top")
+        result = folder / "build" / "equiv" / f"mutant-{top}.result"
+        command = ["make", "--no-print-directory", "mutant-equiv", f"UNIT={top}", f"TOP={top}",
+                   f"EQUIV_REF_ROOT={Path.cwd()}", "TOOL_THREADS=2"]
+        code, seconds = run_command(folder, command, timeout, "proof.log")
+        verdict = result.read_text().split("\n", 1)[0] if result.is_file() else ""
+    elif formal:
+        # Give the harness the mutated RTL at ../../rtl and the unchanged RTL at ../../rtl_orig
+        sby = formal.group("sby")
+        if not Path(sby).is_file():
+            return f"proof error: no {sby}", 0.0
+        shutil.copytree("formal/mutants", folder / "formal" / "mutants", dirs_exist_ok=True)
+        shutil.copytree("rtl", folder / "rtl_orig", dirs_exist_ok=True)
+        command = [str(Path("formal/run_proofs.sh").resolve()), str(folder.resolve() / "proof"),
+                   "1", "ci", str((folder / sby).resolve())]
+        code, seconds = run_command(folder, command, timeout, "proof.log")
+        verdict = "passed" if code == 0 else f"failed: exit status {code}"
+    else:
+        return "proof error: the status names no proof in a known form", 0.0
+    if code is None:
+        return "proof time-out", seconds
+    if code == 0 and verdict.startswith("passed"):
+        return "proved", seconds
+    return f"proof failed ({verdict or 'no result'}, see {folder / 'proof.log'})", seconds
+
+
+def mutant(row, sim, timeout, proof_timeout):
     folder = WORK / row["id"]
     problem, number = prepare(row, folder)
     if problem:
         return row, problem, 0.0, None
     outcome, seconds = run_test(folder, row["test"], sim, timeout)
+    if outcome == "survived" and row["status"].startswith("proved:"):
+        outcome, proof_seconds = run_proof(row, folder, proof_timeout)
+        seconds += proof_seconds
     return row, outcome, seconds, number
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--units", default="", help="units to run, separated by spaces or commas")
+    parser.add_argument("--units", default="",
+                        help="units to run, separated by spaces or commas (default every unit)")
     parser.add_argument("--ids", default="", help="only these mutant ids")
+    parser.add_argument("--block", default="", choices=["", "bhr_ddnp", "bhr_jeq"],
+                        help="only the rows of this block")
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/table.tsv"))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=float, default=600, help="wall-clock seconds a mutant")
+    parser.add_argument("--timeout", type=float, default=600, help="wall-clock seconds a test")
+    parser.add_argument("--proof-timeout", type=float, default=1800,
+                        help="wall-clock seconds a proof")
     parser.add_argument("--sim", required=True, help="simulator, as make's SIM")
     args = parser.parse_args()
 
+    table = read_table(args.table)
     units = set(args.units.replace(",", " ").split())
     ids = set(args.ids.replace(",", " ").split())
-    if not units:
-        print("No units are selected for mutants")
-        return 0
-    table = read_table(args.table)
-    rows = [row for row in table if row["unit"] in units and (not ids or row["id"] in ids)]
+    whole = not units and not ids
     missing = units - {row["unit"] for row in table}
     if missing:
         print(f"run.py: the table holds no mutant of {' '.join(sorted(missing))}")
         return 1
+    rows = [row for row in table
+            if (not units or row["unit"] in units) and (not ids or row["id"] in ids)
+            and (not args.block or block_of(row) == args.block)]
+    if not rows:
+        print("run.py: no row of the table is selected")
+        return 1
+
+    # Check the waivers of each block's whole table
+    over = []
+    for block, _ in BLOCKS:
+        waived = [row["id"] for row in table
+                  if block_of(row) == block and row["status"].startswith("waived:")]
+        print(f"{block}: {len(waived)} rows waived{': ' + ' '.join(waived) if waived else ''}")
+        if len(waived) > WAIVED_LIMIT:
+            over.append(block)
     sim = args.sim
 
     # Check that each test passes on the unchanged design
@@ -138,8 +214,7 @@ def main():
         folder = baseline / test
         folder.mkdir(parents=True)
         shutil.copytree("rtl", folder / "rtl")
-        for entry in SHARED:
-            os.symlink(os.path.relpath(Path(entry).resolve(), folder), folder / entry)
+        share(folder)
     broken = []
     durations = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -157,34 +232,55 @@ def main():
         print(f"Mutants not run: {' '.join(sorted(broken))} fail on the unchanged design")
         return 1
 
-    # Run the mutants, longest tests first so that the jobs end together
+    # Run the mutants, proofs and longest tests first so that the jobs end together
     print(f"Running {len(rows)} mutants with {args.jobs} jobs")
-    order = sorted(rows, key=lambda row: -durations[row["test"]])
+    order = sorted(rows, key=lambda row: (not row["status"].startswith("proved:"),
+                                          -durations[row["test"]]))
     counts = {}
     unresolved = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutant, row, sim, args.timeout) for row in order]
+        futures = [pool.submit(mutant, row, sim, args.timeout, args.proof_timeout)
+                   for row in order]
         for future in as_completed(futures):
             row, outcome, seconds, number = future.result()
             # A row that does not build is accepted only while it still fails to build
             waived = row["status"].startswith("waived:")
             stillborn = row["status"].startswith("does not build:")
+            if outcome == "killed" and row["status"].startswith("proved:"):
+                outcome = "killed, though its status says proved"
             moved = f" (now line {number})" if number and str(number) != row["line"] else ""
             accepted = ((outcome == "survived" and waived)
                         or (outcome == "build error" and stillborn))
-            label = outcome + (" (waived)" if accepted else "")
+            if accepted:
+                outcome += " (waived)" if waived else " (accepted)"
+            label = outcome.split(" (", 1)[0]
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {row['class']} "
-                  f"{row['test']}: {label} ({seconds:.0f} s)", flush=True)
-            counts[label] = counts.get(label, 0) + 1
-            if outcome != "killed" and not accepted:
+                  f"{row['test']}: {outcome} ({seconds:.0f} s)", flush=True)
+            key = (block_of(row), outcome if accepted else label)
+            counts[key] = counts.get(key, 0) + 1
+            if label not in ("killed", "proved") and not accepted:
                 unresolved.append(row["id"])
 
-    summary = ", ".join(f"{count} {label}" for label, count in sorted(counts.items()))
-    print(f"Mutants: {len(rows)} run, {summary}")
+    # Report the counts of each block
+    for block, _ in BLOCKS:
+        run_rows = [row for row in rows if block_of(row) == block]
+        if not run_rows:
+            continue
+        summary = ", ".join(f"{count} {label}" for (name, label), count in sorted(counts.items())
+                            if name == block)
+        print(f"Mutants of {block}: {len(run_rows)} run, {summary}")
+    total = sum(counts.values())
+    scope = f" (every row of {args.block})" if args.block else " (the whole table)"
+    print(f"Mutants: {total} run{scope if whole else ''}, "
+          f"{len(unresolved)} neither killed, proved nor accepted")
+    status = 0
     if unresolved:
-        print(f"Not killed and not waived: {' '.join(sorted(unresolved))}")
-        return 1
-    return 0
+        print(f"Not killed, proved or accepted: {' '.join(sorted(unresolved))}")
+        status = 1
+    if over:
+        print(f"More than {WAIVED_LIMIT} rows waived in {' '.join(over)}")
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
