@@ -253,7 +253,7 @@ def main():
                         or (outcome == "build error" and stillborn))
             if accepted:
                 outcome += " (waived)" if waived else " (accepted)"
-            label = outcome.split(" (", 1)[0]
+            label = re.split(r" \(|: ", outcome, maxsplit=1)[0]
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}{moved} {row['class']} "
                   f"{row['test']}: {outcome} ({seconds:.0f} s)", flush=True)
             key = (block_of(row), outcome if accepted else label)
