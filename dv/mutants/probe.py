@@ -153,17 +153,6 @@ def log_of(folder, test, sim):
     return folder / f"build/test/{sim}/{test}.log"
 
 
-def ends_of(log, size=1 << 20):
-    """Read the first and last megabyte of a log, which a failing run can make huge."""
-    with open(log, "rb") as handle:
-        head = handle.read(size)
-        handle.seek(0, os.SEEK_END)
-        length = handle.tell()
-        handle.seek(max(length - size, len(head)))
-        tail = handle.read(size)
-    return (head + b"\n" + tail).decode(errors="replace"), length
-
-
 def trim(log, keep=4 << 20):
     """Cut a log over a few megabytes down to its start, to spare the disk."""
     if log.is_file() and log.stat().st_size > keep:
@@ -173,24 +162,13 @@ def trim(log, keep=4 << 20):
             handle.write(b"\n[log cut by probe.py]\n")
 
 
-def ran(log):
-    """Tell whether the simulation ran, so that a compile error is not taken for a kill."""
-    if not log.is_file():
-        return False
-    text, _ = ends_of(log)
-    if "TEST FAILED" in text or "TEST PASSED" in text:
-        return True
-    return bool(re.search(r"^(ERROR|FATAL|%Error|%Fatal)\b.*(assert|_A\b|\$error|\$fatal)", text,
-                          re.M | re.I))
-
-
 def one_test(folder, test, sim, timeout):
     if test.startswith("formal_"):
         outcome, seconds = run_formal(folder, test, sim, timeout)
     else:
         outcome, seconds = run.run_test(folder, test, sim, timeout)
     log = log_of(folder, test, sim)
-    if outcome == "killed" and not ran(log):
+    if outcome == "killed" and not run.ran(log):
         outcome = "error: failed before the simulation ran"
     trim(log)
     return outcome, seconds

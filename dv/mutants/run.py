@@ -119,6 +119,28 @@ def run_make(folder, command, result, timeout):
     return outcome, seconds
 
 
+def ends_of(log, size=1 << 20):
+    """Read the first and last megabyte of a log, which a failing run can make huge."""
+    with open(log, "rb") as handle:
+        head = handle.read(size)
+        handle.seek(0, os.SEEK_END)
+        length = handle.tell()
+        handle.seek(max(length - size, len(head)))
+        tail = handle.read(size)
+    return (head + b"\n" + tail).decode(errors="replace"), length
+
+
+def ran(log):
+    """Tell whether the simulation ran, so that a compile error or a crash is no kill."""
+    if not log.is_file():
+        return False
+    text, _ = ends_of(log)
+    if "TEST FAILED" in text or "TEST PASSED" in text:
+        return True
+    return bool(re.search(r"^(ERROR|FATAL|%Error|%Fatal)\b.*(assert|_A\b|\$error|\$fatal)", text,
+                          re.M | re.I))
+
+
 def run_proof(row, folder, timeout):
     """Run the proof that a proved row names, and return (outcome, seconds)."""
     status = row["status"]
@@ -157,6 +179,8 @@ def mutant(row, sim, timeout, proof_timeout):
     if problem:
         return row, problem, 0.0, None
     outcome, seconds = run_test(folder, row["test"], sim, timeout)
+    if outcome == "killed" and not ran(folder / "build" / "test" / sim / f"{row['test']}.log"):
+        outcome = "error: failed before the simulation ran, or without a check that failed"
     if outcome == "survived" and row["status"].startswith("proved:"):
         outcome, proof_seconds = run_proof(row, folder, proof_timeout)
         seconds += proof_seconds
