@@ -463,6 +463,239 @@ Not yet covered
 
 A full status queue can be forced from the ports only by statuses that wait for a sector of their tag, so it is counted when it happens and required only by the tests that build that case.
 
+Mutant table
+------------
+
+The mutant table ``dv/mutants/table.tsv`` holds one-line faults in the RTL of both blocks, each with the test that must catch it. ``make mutants`` applies every row to its own copy of ``rtl/`` and runs that test, so each CI run shows whether the tests still notice a change to the sampled lines. The table is a tab-separated file with a header line and one row a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Column
+     - Contents
+   * - ``id``
+     - ``m`` and three digits, in the order of the draws. ``m002``, ``m008`` and ``m026`` have left the table (see `Rows that changed`_).
+   * - ``unit``
+     - The RTL file stem, such as ``bhr_merge``. Units whose names start with ``bhr_jeq`` belong to the equalizer, and the others to the detector.
+   * - ``file``, ``line``
+     - The source file and the line that the fault replaces
+   * - ``class``
+     - ``control`` or ``datapath``, as the draw classed the line
+   * - ``old``
+     - The code of the line, without its indent and comment
+   * - ``new``
+     - The same line with the fault
+   * - ``test``
+     - The test that must kill the row, an entry of the detector's or the equalizer's test lists
+   * - ``status``
+     - The outcome, and for a row that is not killed, its reason (see `Outcomes`_)
+
+Drawing rows
+~~~~~~~~~~~~
+
+``dv/mutants/draw.py`` appends rows to the table. You name the units, the number of rows and the seed, for example::
+
+   python3 dv/mutants/draw.py bhr_merge bhr_merge_fifo --count 10 --seed 4242
+
+The script reads ``rtl/UNIT.sv`` of each unit and keeps the lines that hold logic. It leaves out declarations, port connections, comments, assertions, macros, the code under ```ifndef SYNTHESIS``, lines with a string or a tab, enum and parameter items, generate conditions (labelled ``g_*``), lines already in the table and lines that none of its faults fits. A line is ``control`` when it is a condition or a ``case``, when it holds a comparison, ``&&``, ``||``, ``!`` or ``?:``, or when the signal it assigns has a control name (valid, ready, state, count, ptr, sel and the like). Every other line is ``datapath``.
+
+Half of the rows come from each class, the odd one from control, and a class that runs short is filled from the other. The lines of each class are sorted by file and line, shuffled by ``shuf`` with the seed repeated as its random source, and taken from the top. The same units, count, seed, table and RTL therefore give the same rows with the same version of ``shuf``. Each new row is numbered on from the highest id, takes its unit's test from ``dv/mutants/tests.map`` and starts as ``not run``.
+
+The fault is the first change of the list below that fits the line. It is made in the condition of an ``if`` or in the right-hand side of an assignment, and never inside an index.
+
+#. ``==`` and ``!=`` swapped, ``<=`` to ``<``, ``>=`` to ``>``, ``<`` to ``<=``, ``>`` to ``>=``, ``&&`` and ``||`` swapped
+#. a ``!`` or ``~`` dropped
+#. ``+`` and ``-`` swapped, ``&`` and ``|`` swapped
+#. ``1'b0`` and ``1'b1`` swapped, ``'0`` and ``'1`` swapped
+#. the first other literal raised by one, in its own width and base
+#. the whole condition negated, as ``!(...)``
+#. the whole right-hand side inverted, as ``~(...)``
+
+The last change also inverts assignments of an enum value, which do not build without a cast (``m056``).
+
+.. list-table:: Draws
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Rows
+     - Units
+     - Seed
+   * - ``m001`` to ``m030``
+     - The detector's ingress, BMU, lane, merge, bank and register units
+     - not recorded
+   * - ``m031``
+     - ``bhr_coef_access``, in place of ``m002``
+     - not recorded
+   * - ``m032`` to ``m047``
+     - The adaptation pipeline (the ``bhr_rls`` units), the quality figures, the LLR former and the BMU
+     - not recorded
+   * - ``m048`` to ``m077``
+     - Every unit of ``rtl/bhr_jeq.f``
+     - 6402
+
+The equalizer's draw can be repeated from its seed on the RTL it was drawn from. The detector's rows cannot be drawn again, because their seeds were not recorded.
+
+Running the table
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` runs ``dv/mutants/run.py`` on every row of the table. ``MUTANT_BLOCK`` (``bhr_ddnp`` or ``bhr_jeq``) keeps the rows of one block, and ``MUTANT_UNITS`` keeps those of the units it names, for example ``make mutants MUTANT_UNITS="bhr_merge bhr_merge_fifo"``. CI runs the detector's rows in its step ``mutants`` and the equalizer's rows in ``jeq-mutants``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Variable
+     - Default
+     - Use
+   * - ``MUTANT_JOBS``
+     - ``JOBS``
+     - Rows run at once
+   * - ``MUTANT_TIMEOUT``
+     - 600
+     - Wall-clock seconds of one test
+   * - ``MUTANT_PROOF_TIMEOUT``
+     - 1800
+     - Wall-clock seconds of one proof
+
+The runner takes these steps:
+
+#. It counts the waived rows of each block over the whole table, and fails when a block has more than two.
+#. It runs every test that the selected rows name on the unchanged RTL, each in its own folder under ``build/mutants/baseline``, and stops when one of them fails.
+#. It builds each mutant in ``build/mutants/ID`` from a copy of ``rtl/``, with links to the repository's ``Makefile``, ``tools/``, ``dv/`` and ``syn/``. The row's line is replaced when its code equals ``old``. Otherwise the one line of the file whose code equals ``old`` is replaced, and a row with no such line, or more than one, is reported as ``line gone``. The new line keeps the indent and loses the comment.
+#. It runs the row's test with ``make test-TEST`` on one job and one tool thread, and then, for a proved row whose test passes, the proof that its status names.
+#. It prints one line for each row with its outcome and time, then the counts of each block, and fails unless every row is killed, proved or accepted.
+
+A row whose code has moved is printed with ``(now line N)``, and you then set its ``line`` to N. The runner never writes the table, so you record each outcome in the ``status`` column yourself.
+
+Outcomes
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Status
+     - Meaning
+   * - ``killed``
+     - The row's test fails on the mutated copy. Its log holds ``TEST FAILED`` (the cycle watchdog prints it too), an error message or a failed assertion, or the simulator ends with a nonzero exit status or without ``TEST PASSED``. A build error, a wall-clock time-out and a line that is gone are never a kill, and each fails the target.
+   * - ``waived: equivalent; REASON``
+     - The row may survive its test, because the fault cannot be seen at the block's ports for the reason given. The reason is argued, not proved, and a block may hold at most two waived rows.
+   * - ``does not build: REASON``
+     - The mutated copy does not build, for example because of an inverted enum value. The row is accepted only while its build fails. Once it builds, it must be killed.
+   * - ``proved: equivalent at TOP from reset; REASON``, ``proved: formal formal/mutants/ID.sby; REASON``
+     - The row survives its test, and a proof shows that the fault cannot be seen. A proved row that its test kills fails the target.
+   * - ``survived``, ``not run``
+     - Not accepted. The row fails the target when its test passes.
+
+A proved row names its proof in one of two forms. With ``equivalent at TOP from reset`` the runner calls ``make mutant-equiv`` in the mutant's folder. Synthesis builds TOP from the mutated RTL once, and the equivalence checker proves that netlist equal from reset both to the mutated RTL, which shows that synthesis kept the fault, and to the unchanged RTL, which shows that the fault does not reach the ports of TOP. With ``formal formal/mutants/ID.sby`` the runner runs that SymbiYosys harness, which holds the unchanged and the mutated module side by side and proves their outputs equal. The harness reads the mutated RTL from ``../../rtl`` and the unchanged RTL from ``../../rtl_orig``, both relative to the harness file. This form is used for units on which the equivalence checker was seen to fail. In both forms REASON says why the fault cannot be seen, and a proof that finds a difference, gives no answer or runs out of time fails the target.
+
+Rows that changed
+~~~~~~~~~~~~~~~~~
+
+A row keeps its fault for as long as its code is in the design. The rows below were moved, rewritten, given another test or dropped. Their lines are those of the present RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Change
+     - Reason
+   * - ``m002``
+     - Dropped before its first run, replaced by ``m031``
+     - Its fault, ``state_d = ~(AccRespond);``, inverts a value of the access state enum and does not build. Such rows were not yet accepted, so ``m031``, a control line of the same unit, took its place.
+   * - ``m006``
+     - ``bhr_coef.sv`` line 311 to 342
+     - The bank's rework, which applies statuses after their sectors end, drains before a commanded pass and adds the update port, put lines above it. Its code also stands on line 346, so the row needs its exact line.
+   * - ``m007``
+     - ``bhr_merge.sv`` line 297 to 306
+     - The lanes' merge buffers moved into arrays of their own, and a check of the descriptor spacing was added.
+   * - ``m008``
+     - Dropped, after ``lane_random`` had killed it
+     - Its line, ``if (!start_i) begin`` in ``bhr_lane_acs``, was the start select that left the engine when F and B began to start from a copy of the acquisition end states.
+   * - ``m010``
+     - Test ``erasure_bursts`` to ``throughput``
+     - With the parity held, every sector takes the same snapshot, so each first beat waits until the last slots of the sector before have read it. That costs rate but changes no value. ``erasure_bursts`` lets the row survive, and ``throughput`` kills it.
+   * - ``m012``
+     - ``bhr_coef.sv`` line 318 to 349
+     - The bank's rework put lines above it.
+   * - ``m013``
+     - ``bhr_coef_access.sv`` line 117 to 115
+     - The bank's rework, and then the change that counts a firmware take in the read cycle again, moved its line.
+   * - ``m014``
+     - ``bhr_lane.sv`` line 191 to ``bhr_lane_ctrl.sv`` line 255, unit ``bhr_lane`` to ``bhr_lane_ctrl``
+     - The third merge buffer of each lane and the start copy of F and B moved its line in ``bhr_lane``. The step counter then moved into ``bhr_lane_ctrl`` with the rest of the lane's step control and its alpha buffer.
+   * - ``m017``
+     - ``bhr_coef_access.sv`` line 123 to 121
+     - The bank's rework and the firmware take in the read cycle moved its line.
+   * - ``m018``
+     - ``bhr_csr.sv`` line 172 to 243
+     - The adaptation and quality registers, and then the APB decode from the address and write flag registered in the setup phase, put lines above it.
+   * - ``m019``
+     - ``bhr_coef_init.sv`` line 122 to 138
+     - The bank's rework put lines above it.
+   * - ``m022``
+     - ``bhr_coef_access.sv`` line 149 to 148
+     - The bank's rework moved its line.
+   * - ``m023``
+     - Test ``apb_errors`` to ``erasure_bursts``, and ``bhr_csr.sv`` line 213 to 311
+     - The fault makes ``CTRL.CLIP_ERASE`` change in every cycle without a write. ``apb_errors`` lets the row survive, and ``erasure_bursts``, which sends clipped samples with ``CLIP_ERASE`` off and on, kills it. The line moved with the adaptation and quality registers and the registered APB decode.
+   * - ``m024``
+     - ``bhr_coef_status.sv`` line 50 to 71
+     - The bank's rework put lines above it.
+   * - ``m026``
+     - Dropped, after ``bmu_random`` had killed it
+     - Its line, ``high2_q <= high2_d;`` in ``bhr_bmu_pattern``, left when the pattern unit's products were given carry-save stages.
+   * - ``m028``
+     - ``bhr_csr.sv`` line 169 to 240
+     - The adaptation and quality registers and the registered APB decode put lines above it.
+   * - ``m029``
+     - ``bhr_csr.sv`` line 339 to 476
+     - The adaptation and quality registers and the registered APB decode put lines above it.
+   * - ``m030``
+     - ``bhr_coef_init.sv`` line 57 to 60
+     - The bank's rework put lines above it.
+   * - ``m031``
+     - ``bhr_coef_access.sv`` line 213 to 208
+     - The bank's rework and the firmware take in the read cycle moved its line.
+   * - ``m035``
+     - ``bhr_rls_recip.sv`` line 90 to 120
+     - The timing rework of the RLS shifts and late adds put lines above the reciprocal's index register.
+   * - ``m040``
+     - Test ``rls_math_random`` to ``rls_math_corners``, and rewritten from line 343 to line 360 of ``bhr_rls_gain.sv``
+     - ``rls_math_random`` lets the row survive. ``rls_math_corners`` requires gains that saturate within 2^22 of 2^32, where gains taken modulo 2^32 would keep an update that must be a divergence write, and kills it. The timing rework then formed the shifted and saturated gain for every h and wrote the saturation test as one statement. ``old`` and ``new`` now hold that statement, with the same change of ``|`` to ``&`` in the reduction of the high bits.
+   * - ``m041``
+     - ``bhr_bmu_pattern.sv`` line 221 to 216
+     - The cost cap moved to the quadratic term alone, which removed lines above it.
+   * - ``m042``
+     - ``bhr_bmu_pattern.sv`` line 111 to 108
+     - The cost cap on the quadratic term alone removed lines above it.
+   * - ``m043``
+     - ``bhr_bmu_pattern.sv`` line 180 to 175
+     - The cost cap on the quadratic term alone removed lines above it.
+   * - ``m047``
+     - ``bhr_bmu_pattern.sv`` line 194 to 189
+     - The cost cap on the quadratic term alone removed lines above it.
+   * - ``m048``
+     - ``bhr_jeq_timing.sv`` line 276 to 296
+     - The timing unit began to place a group once both delayed streams hold its last tap, which put lines above it.
+   * - ``m049``
+     - ``bhr_jeq_zps.sv`` line 177 to 178
+     - The zero-phase start took its estimate from groups 4 to 7. Its code also stands on line 110, so the row needs its exact line.
+   * - ``m057``
+     - Test ``jeq_lms_steps`` to ``jeq_apb_during_frozen``
+     - The fault corrupts the held values of pending tap writes. ``jeq_lms_steps`` writes no tap, so it lets the row survive. ``jeq_apb_during_frozen`` writes taps and kills it.
+   * - ``m062``
+     - ``bhr_jeq_timing.sv`` line 339 to 359
+     - The placement of a group once both delayed streams hold its last tap put lines above it.
+   * - ``m067``
+     - ``bhr_jeq_interp.sv`` line 80 to 87
+     - The interpolator's span index was kept inside its array, which put lines above it.
+   * - ``m072``
+     - ``bhr_jeq_interp.sv`` line 89 to 96
+     - The interpolator's span index was kept inside its array, which put lines above it.
+
 Mutation probe
 --------------
 

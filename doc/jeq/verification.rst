@@ -122,7 +122,7 @@ Cover points
 Mutants
 -------
 
-The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`` (``m048`` to ``m077``), drawn by ``dv/mutants/draw.py`` with seed 6402 across every unit of ``rtl/bhr_jeq.f``, half of them in control logic. Each row runs the test that ``dv/mutants/tests.map`` names for its unit, a unit test, ``jeq_smoke_frozen`` for the top level and the FIR, or ``jeq_lms_steps`` for the LMS. ``m057`` runs ``jeq_apb_during_frozen`` instead, because ``jeq_lms_steps`` writes no tap. ``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which are the units whose rows are all killed or accepted. Their 25 rows take about a minute and a half on two jobs.
+The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`` (``m048`` to ``m077``), drawn by ``dv/mutants/draw.py`` with seed 6402 across every unit of ``rtl/bhr_jeq.f``, half of them in control logic. Each row runs the test that ``dv/mutants/tests.map`` names for its unit, a unit test, ``jeq_smoke_frozen`` for the top level and the FIR, or ``jeq_lms_steps`` for the LMS. ``m057`` runs ``jeq_apb_during_frozen`` instead, because ``jeq_lms_steps`` writes no tap. How ``make mutants`` runs these rows, and when a row counts as killed, waived, accepted or proved, is described in *Verification*, section *Mutant table*.
 
 .. list-table:: Outcomes of the equalizer's rows
    :header-rows: 1
@@ -137,4 +137,4 @@ The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`
    * - Does not build
      - ``m056``, which assigns an inverted state to an enum. ``make mutants`` accepts it only while its build fails.
    * - Survived
-     - ``m062`` (the reset value of the timing loop's first period), ``m063`` (a 1-bit cast in the LMS's count of captured sets, which the 3-bit sum widens again) and ``m065`` (the fields that the Viterbi leaves unused in a record). All three look equivalent, but none has a test, a proof or a waiver yet, so ``bhr_jeq_timing``, ``bhr_jeq_lms`` and ``bhr_jeq_vit`` are not in ``MUTANT_UNITS``.
+     - ``m062`` (the reset value of the timing loop's first period), ``m063`` (a 1-bit cast in the LMS's count of captured sets, which the 3-bit sum widens again) and ``m065`` (the fields that the Viterbi leaves unused in a record). All three look equivalent, but none has a test, a proof or a waiver yet.
