@@ -578,7 +578,7 @@ Outcomes
    * - Status
      - Meaning
    * - ``killed``
-     - The row's test fails on the mutated copy. Its log holds ``TEST FAILED`` (the cycle watchdog prints it too), an error message or a failed assertion, or the simulator ends with a nonzero exit status or without ``TEST PASSED``. A build error, a wall-clock time-out and a line that is gone are never a kill, and each fails the target.
+     - The row's test fails on the mutated copy after its simulation ran, which means that its log holds ``TEST FAILED`` (the cycle watchdog prints it too), an error message of a failed assertion or an ``$error``. A build error, a wall-clock time-out, a line that is gone and a run that ends with a nonzero exit status or without ``TEST PASSED`` but shows neither of these are never a kill, and each fails the target.
    * - ``waived: equivalent; REASON``
      - The row may survive its test, because the fault cannot be seen at the block's ports for the reason given. The reason is argued, not proved, and a block may hold at most two waived rows.
    * - ``does not build: REASON``
