@@ -98,6 +98,14 @@ Tests
      - Reset in the middle of a sector with an APB read and write waiting through it and a beat in the first cycle after it, three times.
    * - ``jeq_lms_steps``
      - One to nine data symbols in a long sector, from reset, with ``MU`` 0, 2 and 4 and the held tap at 4, 0, 9 and none, and every tap read back after the sector. It has no ``_frozen`` twin.
+   * - ``jeq_first_sectors``
+     - The first sector after the power-on reset and after three more resets: one that finds its mark, one that misses it and one cut before the zero-phase jump, each followed by a sector that finds its mark. Then resets in the zero-phase estimate, at the jump, in the search, in the data and in the data with the output stalled, each followed either by a fresh sector or by the rest of the interrupted gate. The readouts, counters and ``STATUS`` are read from the 33rd cycle after each gate's last beat, just past the specification's limit for the report, and must equal the model's report of that sector. At least three jumps must move the instants.
+   * - ``jeq_close_slots``
+     - Three laps of the 16 slots with seven kinds of closing beat (a full beat, a partial one, a missed mark, a gate cut in the data or in the search, a noise gate, three beats) and two overflows. The first lap is held behind a parked output, so that a seventeenth gate is lost. Later closing beats meet a stall after the data beats have left, random short stalls, or a stall before every beat. The report of each sector is read as in ``jeq_first_sectors``. Every slot must close three sectors, and in at least two of them the closing beat must have waited.
+   * - ``jeq_short_tracking``
+     - Gates cut so that the model places 1 to 26 groups after an acquisition of 40, read 0.1% off the ratio, and gates cut so that their last group is D or D - 1 groups after the mark's group, each followed by a whole sector that must start with the carried frequency only after the first. Every report is read as in ``jeq_first_sectors``.
+   * - ``jeq_min_back_to_back``
+     - One-beat to 14-beat gates back to back, then sectors of the shortest acquisition and an 8-bit mark with one or five data symbols, cut shortly after the data and sent back to back, in the second train with noise gates between them. The readouts are read without pause while the gates arrive, and the last report of each train is read exactly. The data symbols must fall both in decided groups and in the last four groups of a sector.
    * - ``jeq_random``
      - Sixty sectors of random length, gaps, settings, tap writes, output stalls and register reads.
 

@@ -45,6 +45,17 @@ JEQ_TESTS += \
   jeq_reset_mid_frozen:tb_jeq:+TEST=reset_mid,+SEED=716,+FREEZE \
   jeq_random_frozen:tb_jeq:+TEST=random,+SEED=717,+SECTORS=60,+FREEZE
 
+# Readouts of each sector, closing beats in every slot, short tracking and the shortest sectors
+JEQ_TESTS += \
+  jeq_first_sectors:tb_jeq:+TEST=first_sectors,+SEED=722 \
+  jeq_close_slots:tb_jeq:+TEST=close_slots,+SEED=723 \
+  jeq_short_tracking:tb_jeq:+TEST=short_tracking,+SEED=724 \
+  jeq_min_back_to_back:tb_jeq:+TEST=min_back_to_back,+SEED=725 \
+  jeq_first_sectors_frozen:tb_jeq:+TEST=first_sectors,+SEED=722,+FREEZE \
+  jeq_close_slots_frozen:tb_jeq:+TEST=close_slots,+SEED=723,+FREEZE \
+  jeq_short_tracking_frozen:tb_jeq:+TEST=short_tracking,+SEED=724,+FREEZE \
+  jeq_min_back_to_back_frozen:tb_jeq:+TEST=min_back_to_back,+SEED=725,+FREEZE
+
 # Failing seeds of the regression
 JEQ_TESTS += \
   jeq_asym_targets_3002:tb_jeq:+TEST=asym_targets,+SEED=3002 \

@@ -2785,6 +2785,707 @@ package bhr_jeq_tb_pkg;
     endtask
   endclass
 
+  // Base of the tests that read each sector's report back and compare it with the model
+  virtual class jeq_report_test extends jeq_test;
+    localparam int CycleBudget = 100000;
+    bit polling;
+    int polls;
+    bit closing_waited;
+    int closings;
+    int slot_closings[SLOTS];
+    int slot_stalled[SLOTS];
+
+    // End the test as failed once it runs past its cycle budget, so that a block that never
+    // answers fails in the simulator instead of at the wall-clock limit
+    task start_watchdog();
+      fork
+        begin
+          env.wait_cycles(CycleBudget);
+          $display("watchdog: the test ran past %0d cycles", CycleBudget);
+          env.scoreboard.error($sformatf("the test ran past %0d cycles", CycleBudget));
+          finish();
+          $finish;
+        end
+      join_none
+    endtask
+
+    // Read a register and compare the bits of mask with an expected value
+    task expect_reg(int addr, logic [31:0] want, string what, output longint complete,
+                    input logic [31:0] mask = 32'hFFFF_FFFF);
+      jeq_apb_item item = new();
+      item.write = 0;
+      item.addr  = 12'(addr);
+      env.apb.access(item);
+      complete = item.complete_cycle;
+      if ((item.rdata & mask) !== (want & mask))
+        env.scoreboard.error($sformatf(
+                             "%s: 0x%08h, expected 0x%08h", what, item.rdata & mask, want & mask));
+    endtask
+
+    // Wait until the newest sector must have been reported, then read every readout and count
+    task check_report(int seq);
+      jeq_sector s;
+      jeq_sector_result r;
+      longint complete;
+      int kept = -1;
+      string where;
+      if (seq != env.scoreboard.sectors.size() - 1) begin
+        env.scoreboard.error($sformatf("sector %0d is not the newest one", seq));
+        return;
+      end
+      s = env.scoreboard.sectors[seq];
+      while (!s.ended) env.next_cycle();
+      if (env.cycle < s.end_cycle + REPORT_LIMIT - 1)
+        env.until_cycle(s.end_cycle + REPORT_LIMIT - 1);
+
+      // Read the newest kept sector's readouts
+      for (int i = seq; i >= 0 && kept < 0; i--) begin
+        if (env.scoreboard.sectors[i].lost == 2) kept = i;
+      end
+      if (kept >= 0) begin
+        s = env.scoreboard.sectors[kept];
+        if (!s.modeled) begin
+          env.scoreboard.error($sformatf("sector %0d was not modeled by its report", kept));
+          return;
+        end
+        r = s.res;
+        where = $sformatf("sector %0d (tag %0d)", kept, s.tag);
+        expect_reg(RegLastTag, 32'h100 | 32'(r.tag), {where, " LAST_TAG"}, complete);
+        if (complete <= s.end_cycle + REPORT_LIMIT)
+          env.scoreboard.error($sformatf(
+                               "%s: the readouts were read before the report's limit", where));
+        expect_reg(RegSyncPos, r.found ? (32'h8000_0000 | 32'(r.sync_pos)) : 32'h0, {
+                   where, " SYNC_POS"}, complete);
+        expect_reg(RegSse, 32'(r.sse), {where, " SSE"}, complete);
+        expect_reg(RegFinalFreq, 32'(r.final_freq), {where, " FINAL_FREQ"}, complete);
+        expect_reg(RegFinalPhase, 32'(r.final_phase), {where, " FINAL_PHASE"}, complete);
+        $display(
+            "%s: %0d groups, %0d data, found %0d at %0d, miss %0d, trunc %0d, SSE %0d, frequency %0d, phase 0x%04h",
+            where, r.groups, r.data.size(), r.found, r.sync_pos, r.sync_miss, r.truncated, r.sse,
+            r.final_freq, r.final_phase);
+      end
+      check_counts(seq);
+    endtask
+
+    // Counters and sticky flags of every sector up to seq since reset
+    task check_counts(int seq);
+      longint complete;
+      int miss = 0, truncated = 0, overflow = 0, lost = 0, clamp = 0;
+      bit overflow_known = 1;
+      logic [31:0] status = 0;
+      for (int i = 0; i <= seq; i++) begin
+        jeq_sector s = env.scoreboard.sectors[i];
+        if (s.lost == 1) begin
+          lost++;
+          continue;
+        end
+        if (s.lost == 0 || !s.modeled) begin
+          env.scoreboard.error($sformatf("sector %0d is undecided at its count", i));
+          return;
+        end
+        miss += s.res.sync_miss;
+        truncated += s.res.truncated;
+        clamp += s.res.clamp;
+        if (s.closed) overflow += s.overflowed;
+        else overflow_known = 0;
+      end
+      status[StatusSyncMiss] = miss > 0;
+      status[StatusTruncated] = truncated > 0;
+      status[StatusClamp] = clamp > 0;
+      status[StatusLost] = lost > 0;
+      status[StatusOverflow] = overflow > 0;
+      expect_reg(RegSectorCount, 32'(seq + 1), "SECTOR_COUNT", complete);
+      expect_reg(RegSyncMissCount, 32'(miss), "SYNC_MISS_COUNT", complete);
+      expect_reg(RegTruncatedCount, 32'(truncated), "TRUNCATED_COUNT", complete);
+      expect_reg(RegClampCount, 32'(clamp), "CLAMP_COUNT", complete);
+      expect_reg(RegLostCount, 32'(lost), "LOST_COUNT", complete);
+      if (overflow_known) begin
+        expect_reg(RegOverflowCount, 32'(overflow), "OVERFLOW_COUNT", complete);
+        expect_reg(RegStatus, status, "STATUS", complete);
+      end else expect_reg(RegStatus, status, "STATUS", complete, 32'h0F);
+    endtask
+
+    // Read the readouts in turn while sectors run; the scoreboard matches every read against the
+    // reports that can have happened
+    task start_polling();
+      polling = 1;
+      fork
+        begin
+          int addrs[] = '{RegLastTag, RegSyncPos, RegSse, RegFinalFreq, RegFinalPhase};
+          logic [31:0] data;
+          while (polling) begin
+            env.read(addrs[polls%addrs.size()], data);
+            polls++;
+          end
+        end
+      join_none
+    endtask
+
+    task stop_polling();
+      polling = 0;
+      while (!env.apb.idle()) env.next_cycle();
+      $display("%0d readout reads while the sectors ran", polls);
+    endtask
+
+    // Count the closing beats taken since reset and those that waited on a stalled output. The
+    // n-th sector that keeps its slot after reset uses slot n mod 16.
+    task watch_closings();
+      fork
+        forever begin
+          @(negedge env.vif.clk_i);
+          #(SAMPLE_DELAY);
+          if (env.vif.rst_ni !== 1'b1) begin
+            closings = 0;
+            closing_waited = 0;
+          end else if (env.vif.m_axis_tvalid === 1'b1 && env.vif.m_axis_tlast === 1'b1) begin
+            if (env.vif.m_axis_tready !== 1'b1) closing_waited = 1;
+            else begin
+              slot_closings[closings%SLOTS]++;
+              if (closing_waited) slot_stalled[closings%SLOTS]++;
+              closings++;
+              closing_waited = 0;
+            end
+          end
+        end
+      join_none
+    endtask
+
+    // Run a copy of the model on the first beats of a gate, from the state the next sector
+    // starts in, with the writes it would capture
+    function jeq_sector_result probe(jeq_stim stim, int beats);
+      jeq_model copy = new();
+      jeq_scoreboard sb = env.scoreboard;
+      model_cfg_t cfg = sb.capture(stim.tag);
+      int r1[$], r2[$];
+      for (int i = 0; i < 4 * beats; i++) begin
+        r1.push_back(stim.r1[i]);
+        r2.push_back(stim.r2[i]);
+      end
+      foreach (sb.tap_write_cycle[i]) begin
+        if (sb.tap_write_cycle[i] > sb.previous_kept_first) begin
+          cfg.tap_load_valid[sb.tap_write_index[i]] = 1;
+          cfg.tap_load[sb.tap_write_index[i]] = sb.tap_write_value[i];
+        end
+      end
+      foreach (sb.ratio_write_cycle[i]) begin
+        if (sb.ratio_write_cycle[i] > sb.previous_kept_first) cfg.ratio_written = 1;
+      end
+      copy.carry_valid = sb.model.carry_valid;
+      copy.carry_freq = sb.model.carry_freq;
+      copy.taps = sb.model.taps;
+      return copy.run_sector(cfg, r1, r2);
+    endfunction
+
+    // The first beats of a gate
+    static function jeq_stim cut(jeq_stim stim, int beats);
+      jeq_stim part = new();
+      part.tag = stim.tag;
+      for (int i = 0; i < 4 * beats; i++) begin
+        part.r1.push_back(stim.r1[i]);
+        part.r2.push_back(stim.r2[i]);
+      end
+      for (int b = 0; b < beats; b++) part.gap_before.push_back(stim.gap_before[b]);
+      return part;
+    endfunction
+
+    // Fewest beats of a gate after which the model places the given number of groups; a beat
+    // adds four samples and a group advances by at least four, so every count is reached
+    function int beats_for_groups(jeq_stim stim, int groups);
+      int low = 1, high = stim.beats();
+      jeq_sector_result r = probe(stim, high);
+      if (r.groups < groups) begin
+        env.scoreboard.error($sformatf("a gate of %0d beats holds only %0d groups", high, r.groups
+                             ));
+        return high;
+      end
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        r = probe(stim, middle);
+        if (r.groups >= groups) high = middle;
+        else low = middle + 1;
+      end
+      return low;
+    endfunction
+
+    // Jump of the zero-phase start, from the base positions around group G_zps. No error is
+    // applied before group G_zps + D_acq, so group G_zps - 1 advances by four periods of the
+    // start frequency before the jump.
+    static function longint zps_jump(jeq_sector_result r);
+      if (r.groups <= ZPS_APPLY) return -1;
+      return r.base[ZPS_APPLY] - r.base[ZPS_APPLY-1] - 4 * (65536 + (r.start_freq >> 8));
+    endfunction
+
+    task wait_closed(jeq_sector s);
+      longint start = env.cycle;
+      while (!s.closed && env.cycle - start < DRAIN_LIMIT) env.next_cycle();
+      if (!s.closed) env.scoreboard.error($sformatf("sector %0d never closed", s.seq));
+    endtask
+  endclass
+
+  // The first sector after reset and after a reset in a sector, with every readout
+  class jeq_test_first_sectors extends jeq_report_test;
+    int jumps[$];
+
+    // Send a gate as the newest sector and check its report
+    task sector(jeq_stim stim, bit need_found, bit need_miss);
+      int seq = env.scoreboard.sectors.size();
+      env.send(stim);
+      env.wait_sent();
+      check_report(seq);
+      if (env.scoreboard.sectors.size() <= seq) return;
+      begin
+        jeq_sector_result r = env.scoreboard.sectors[seq].res;
+        longint jump = zps_jump(r);
+        if (need_found && !r.found)
+          env.scoreboard.error($sformatf("sector %0d: the model found no mark", seq));
+        if (need_miss && !r.sync_miss)
+          env.scoreboard.error($sformatf("sector %0d: the model gave no SYNC_MISS", seq));
+        if (jump >= 0) begin
+          jumps.push_back(int'(jump));
+          $display("sector %0d: zero-phase jump %0d", seq, jump);
+        end
+      end
+    endtask
+
+    function jeq_stim missed();
+      jeq_plan p = env.plan();
+      p.pattern = ~p.pattern;
+      return jeq_channel::write(p, env.prng);
+    endfunction
+
+    function jeq_stim found();
+      return jeq_channel::write(env.plan(), env.prng);
+    endfunction
+
+    // Reset the block once the newest gate has given the sector the beats, with the output
+    // parked meanwhile when asked. A flush drops the rest of the gate, otherwise it arrives as
+    // the first sector after the reset.
+    task reset_in_sector(jeq_stim stim, int beats, bit park, bit flush);
+      int seq = env.scoreboard.sectors.size();
+      $display("reset after %0d beats of the sector, output %0s, rest of the gate %0s", beats,
+               park ? "parked" : "ready", flush ? "dropped" : "sent");
+      env.sink.parked = park;
+      env.send(stim);
+      while (env.scoreboard.sectors.size() <= seq ||
+             env.scoreboard.sectors[seq].r1.size() < 4 * beats)
+        env.next_cycle();
+      if (park && env.scoreboard.sectors[seq].out_data.size() != 0)
+        env.scoreboard.error("a beat left while the output was parked");
+      @(negedge env.vif.clk_i);
+      env.vif.rst_ni <= 0;
+      env.coverage.sample_meeting(6);
+      env.wait_cycles(2);
+      if (flush) begin
+        env.source.queue.delete();
+        env.source.current = null;
+        env.source.presenting = 0;
+      end
+      env.sink.parked = 0;
+      env.vif.rst_ni <= 1;
+      env.wait_cycles(RESET_GUARD_CYCLES + 1);
+    endtask
+
+    virtual task body();
+      jeq_plan p;
+      jeq_stim stim;
+      int points[6];
+      min_sectors = 18;
+      start_watchdog();
+
+      // Start after the power-on reset
+      $display("after the power-on reset: two sectors that find their mark");
+      env.program_common(200);
+      sector(found(), 1, 0);
+      sector(found(), 1, 0);
+
+      // Miss the mark in the first sector
+      $display("after a reset: a sector that misses its mark, then one that finds it");
+      env.apply_reset(3);
+      env.program_common(200);
+      sector(missed(), 0, 1);
+      sector(found(), 1, 0);
+
+      // Cut the first sector before the jump
+      $display("after a reset: a sector of fewer groups than the jump needs, then a whole one");
+      env.apply_reset(3);
+      env.program_common(200);
+      p = env.plan();
+      stim = jeq_channel::write(p, env.prng);
+      sector(cut(stim, env.beats_to_symbol(p, 4 * ZPS_APPLY - 12)), 0, 0);
+      sector(found(), 1, 0);
+
+      // Reset in the estimate, at the jump, in the search and in the data
+      p = env.plan();
+      points = '{
+          env.beats_to_symbol(p, 4 * ZPS_FIRST + 6),
+          env.beats_to_symbol(p, 4 * (ZPS_APPLY - 1) + 2),
+          env.beats_to_symbol(p, p.preamble_bits + 4),
+          env.beats_to_symbol(p, p.preamble_bits + 80),
+          env.beats_to_symbol(p, p.preamble_bits + 120),
+          env.beats_to_symbol(p, 12)
+      };
+      foreach (points[i]) begin
+        bit flush = i % 2 == 0;
+        reset_in_sector(jeq_channel::write(env.plan(), env.prng), points[i], i == 4, flush);
+        if (!flush) begin
+          env.program_common(200);
+          check_report(0);
+        end else begin
+          env.program_common(200);
+          case (i)
+            2: sector(missed(), 0, 1);
+            4: begin
+              p = env.plan();
+              stim = jeq_channel::write(p, env.prng);
+              sector(cut(stim, env.beats_to_symbol(p, 4 * ZPS_APPLY - 40)), 0, 0);
+            end
+            default: sector(found(), 1, 0);
+          endcase
+        end
+        sector(found(), 1, 0);
+      end
+
+      // Check that the jumps moved the instants
+      begin
+        int moved = 0;
+        foreach (jumps[i]) moved += jumps[i] != 0;
+        $display("%0d of %0d zero-phase jumps moved the instants", moved, jumps.size());
+        if (moved < 3) env.scoreboard.error("fewer than three sectors had a zero-phase jump");
+      end
+    endtask
+  endclass
+
+  // Closing beats in every slot and every slot reused, with the output parked and stalled
+  class jeq_test_close_slots extends jeq_report_test;
+    localparam int Kinds = 7;
+    localparam int Acq = 28;
+    localparam int Laps = 3;
+    int kept;
+
+    // Stimulus of one closing kind, with the data length it needs
+    task make(int kind, int lap, output jeq_stim stim);
+      int lengths[] = '{1, 2, 3, 5, 6, 7};
+      jeq_plan p;
+      case (kind)
+        0: env.write(RegDataLen, 4);
+        1: env.write(RegDataLen, lengths[lap%lengths.size()]);
+        3: env.write(RegDataLen, 40);
+        6: env.write(RegDataLen, 9 + lap % 4);
+        7: env.write(RegDataLen, 400);
+        default: env.write(RegDataLen, 4);
+      endcase
+      if (kind == 5) begin
+        stim = jeq_channel::noise_gate(env.take_tag(), 1 + lap % 4, env.prng);
+        return;
+      end
+      p = env.plan();
+      if (kind == 2) p.pattern = ~p.pattern;
+      stim = jeq_channel::write(p, env.prng);
+      if (kind == 3) stim = cut(stim, beats_for_groups(stim, Acq + 14 + lap % 5));
+      if (kind == 4) stim = cut(stim, env.beats_to_symbol(p, p.preamble_bits + 2 + lap % 8));
+    endtask
+
+    function string kind_name(int kind);
+      string names[] = '{
+          "one full beat",
+          "a partial last beat",
+          "a missed mark",
+          "a gate cut in the data",
+          "a gate cut in the search",
+          "a noise gate",
+          "three beats",
+          "an overflow"
+      };
+      return names[kind];
+    endfunction
+
+    virtual task body();
+      jeq_stim stim;
+      int seq;
+      min_sectors = SLOTS * Laps;
+      start_watchdog();
+      watch_closings();
+      env.program_common(4);
+      env.write(RegLoopLen, Acq);
+
+      // Hold all sixteen slots behind a parked output
+      $display("sixteen sectors behind a parked output");
+      env.sink.parked = 1;
+      for (int i = 0; i < SLOTS; i++) begin
+        make(kept % Kinds, kept / Kinds, stim);
+        seq = env.scoreboard.sectors.size();
+        $display("sector %0d in slot %0d: %s", seq, kept % SLOTS, kind_name(kept % Kinds));
+        env.send(stim);
+        env.wait_sent();
+        check_report(seq);
+        kept++;
+      end
+
+      // Lose a seventeenth sector while the slots are held
+      seq = env.scoreboard.sectors.size();
+      env.send_noise(1);
+      env.wait_sent();
+      env.wait_cycles(4);
+      if (env.scoreboard.sectors[seq].lost != 1)
+        env.scoreboard.error("a sector that came while sixteen slots were held was kept");
+      check_report(seq);
+      for (int i = 0; i < SLOTS; i++) begin
+        if (env.scoreboard.sectors[i].out_data.size() != 0)
+          env.scoreboard.error($sformatf("sector %0d left while the output was parked", i));
+      end
+
+      // Release the output with one ready cycle in three, so that each closing beat waits at the
+      // head of the output. No sector may overflow, as the parked beats fit the FIFO.
+      repeat (4 * SLOTS) begin
+        env.sink.script.push_back(1);
+        env.sink.script.push_back(0);
+        env.sink.script.push_back(0);
+      end
+      env.sink.parked = 0;
+      for (int i = 0; i < SLOTS; i++) begin
+        wait_closed(env.scoreboard.sectors[i]);
+        if (env.scoreboard.sectors[i].overflowed)
+          env.scoreboard.error($sformatf("sector %0d overflowed with the parked beats", i));
+      end
+
+      // Reuse every slot twice more, with the closing beat meeting stalls of several kinds
+      $display("two more laps of the slots, the closing beats meeting stalls");
+      while (kept < SLOTS * Laps) begin
+        int kind = kept == 20 || kept == 37 ? 7 : kept % Kinds;
+        int mode = kept % 3;
+        jeq_sector s;
+        make(kind, kept / Kinds, stim);
+        seq = env.scoreboard.sectors.size();
+        $display("sector %0d in slot %0d: %s, stall mode %0d", seq, kept % SLOTS, kind_name(kind),
+                 mode);
+        if (kind == 7) begin
+          // Stall from the first data beat for longer than the FIFO's space
+          env.send(stim);
+          while (env.scoreboard.sectors.size() <= seq ||
+                 env.scoreboard.sectors[seq].out_data.size() == 0) begin
+            env.next_cycle();
+          end
+          env.sink.hold(200);
+          env.wait_sent();
+          s = env.scoreboard.sectors[seq];
+          wait_closed(s);
+          check_report(seq);
+          if (!s.overflowed) env.scoreboard.error($sformatf("sector %0d did not overflow", seq));
+        end else if (mode == 0) begin
+          // Park until the report, then take every beat but the closing one and stall it
+          env.sink.parked = 1;
+          env.send(stim);
+          env.wait_sent();
+          check_report(seq);
+          s = env.scoreboard.sectors[seq];
+          repeat (env.scoreboard.expected_beats(s) - 1) env.sink.script.push_back(1);
+          repeat (1 + kept % 4) env.sink.script.push_back(0);
+          env.sink.parked = 0;
+          wait_closed(s);
+        end else if (mode == 1) begin
+          // Stall in about half of the cycles
+          env.sink.stall_percent = 50;
+          env.sink.stall_min = 1;
+          env.sink.stall_max = 3;
+          env.send(stim);
+          env.wait_sent();
+          check_report(seq);
+          s = env.scoreboard.sectors[seq];
+          wait_closed(s);
+          env.sink.stall_percent = 0;
+          while (env.sink.hold_left > 0) env.next_cycle();
+        end else begin
+          // Take the beats one at a time, each once it has waited at the head of the output
+          int skip = 0;
+          longint start = env.cycle;
+          env.sink.parked = 1;
+          env.send(stim);
+          while (env.scoreboard.sectors.size() <= seq || !env.scoreboard.sectors[seq].closed) begin
+            env.next_cycle();
+            if (skip > 0) skip--;
+            else if (env.vif.m_axis_tvalid === 1'b1) begin
+              repeat (kept % 3) env.sink.script.push_back(0);
+              env.sink.script.push_back(1);
+              skip = kept % 3 + 1;
+            end
+            if (env.cycle - start > DRAIN_LIMIT) begin
+              env.scoreboard.error($sformatf("sector %0d never closed", seq));
+              break;
+            end
+          end
+          env.sink.parked = 0;
+          check_report(seq);
+        end
+        kept++;
+      end
+      env.drain();
+      check_report(env.scoreboard.sectors.size() - 1);
+
+      // Check the closings of each slot
+      for (int i = 0; i < SLOTS; i++) begin
+        $display("slot %0d: %0d closing beats, %0d of them stalled", i, slot_closings[i],
+                 slot_stalled[i]);
+        if (slot_closings[i] != Laps || slot_stalled[i] < 2)
+          env.scoreboard.error($sformatf(
+                               "slot %0d closed %0d sectors, %0d of them stalled",
+                               i,
+                               slot_closings[i],
+                               slot_stalled[i]
+                               ));
+      end
+    endtask
+  endclass
+
+  // Sectors that end a few groups into tracking, and around the group that lets the
+  // frequency carry
+  class jeq_test_short_tracking extends jeq_report_test;
+    localparam int Acq = 40;
+
+    // Send the first beats of a gate that give the sector its groups, and check its report
+    task send_groups(jeq_stim stim, int groups);
+      int beats = beats_for_groups(stim, groups);
+      int seq = env.scoreboard.sectors.size();
+      env.send(cut(stim, beats));
+      env.wait_sent();
+      check_report(seq);
+      if (env.scoreboard.sectors[seq].res.groups != groups)
+        env.scoreboard.error($sformatf(
+                             "sector %0d has %0d groups, %0d planned",
+                             seq,
+                             env.scoreboard.sectors[seq].res.groups,
+                             groups
+                             ));
+    endtask
+
+    function jeq_plan offset_plan(int i);
+      jeq_plan p = env.plan();
+      p.data_bits = 160;
+      p.spb = p.spb * (i % 2 == 0 ? 1.001 : 0.999);
+      return p;
+    endfunction
+
+    virtual task body();
+      int tails[] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 12, 13, 14, 15, 24, 25, 26};
+      int extras[] = '{DELAY_TRK, DELAY_TRK - 1, DELAY_TRK, DELAY_TRK - 1};
+      int found = 0;
+      min_sectors = tails.size() + 2 * extras.size();
+      start_watchdog();
+      env.program_common(24);
+      env.write(RegLoopLen, Acq);
+      env.write(RegSyncCtrl, 32'h0020_0110);
+
+      // End gates a few groups into tracking
+      foreach (tails[i]) begin
+        $display("a sector of %0d groups after acquisition", tails[i]);
+        send_groups(jeq_channel::write(offset_plan(i), env.prng), Acq + tails[i]);
+        found += env.scoreboard.sectors[$].res.found;
+      end
+      if (found < 5)
+        env.scoreboard.error($sformatf("only %0d short sectors found their mark", found));
+
+      // Cut a sector at its mark's group plus D, which carries the frequency, and one group
+      // earlier, which does not
+      foreach (extras[i]) begin
+        jeq_stim stim = jeq_channel::write(offset_plan(i), env.prng);
+        jeq_sector_result r = probe(stim, stim.beats());
+        int seq;
+        if (!r.found) begin
+          env.scoreboard.error("the probe found no mark");
+          continue;
+        end
+        $display("a sector whose last group is %0d after the mark's group %0d", extras[i],
+                 r.sync_pos / 4);
+        send_groups(stim, r.sync_pos / 4 + extras[i] + 1);
+        if (!env.scoreboard.sectors[$].res.found)
+          env.scoreboard.error("the cut sector lost its mark");
+        seq = env.scoreboard.sectors.size();
+        env.send_plan(offset_plan(i));
+        env.wait_sent();
+        check_report(seq);
+        if (env.scoreboard.sectors[seq].res.carried_in != (extras[i] >= DELAY_TRK))
+          env.scoreboard.error($sformatf(
+                               "sector %0d: carried %0d after a sector %0d groups past its mark",
+                               seq,
+                               env.scoreboard.sectors[seq].res.carried_in,
+                               extras[i]
+                               ));
+      end
+    endtask
+  endclass
+
+  // Gates of a few groups and sectors of the shortest setting back to back, so that one
+  // sector's flush meets the next one's first groups
+  class jeq_test_min_back_to_back extends jeq_report_test;
+    int found;
+    int undecided;
+    int decided;
+
+    // Figures of the sectors from first on
+    function void tally(int first);
+      for (int i = first; i < env.scoreboard.sectors.size(); i++) begin
+        jeq_sector_result r = env.scoreboard.sectors[i].res;
+        if (env.scoreboard.sectors[i].lost != 2 || r == null) continue;
+        found += r.found;
+        foreach (r.data_group[k]) begin
+          if (r.data_group[k] >= r.groups - 4) undecided++;
+          else decided++;
+        end
+      end
+    endfunction
+
+    // Shortest sectors of one data length, cut after the data, with noise gates between
+    task train(int data_len, int count, bit noise);
+      int cuts[] = '{20, 22, 24, 26, 28, 34};
+      int first = env.scoreboard.sectors.size();
+      env.write(RegDataLen, data_len);
+      start_polling();
+      for (int i = 0; i < count; i++) begin
+        jeq_plan p = env.plan();
+        p.data_bits = 16;
+        p.beats =
+            env.beats_to_symbol(p, p.preamble_bits + p.sync_len + data_len + cuts[i%cuts.size()]);
+        env.send_plan(p);
+        if (noise) env.send_noise(1 + i % 3);
+      end
+      env.wait_sent();
+      stop_polling();
+      env.drain();
+      check_report(env.scoreboard.sectors.size() - 1);
+      tally(first);
+    endtask
+
+    virtual task body();
+      int lengths[] = '{1, 7, 2, 12, 5, 3, 9, 4, 14, 6, 8, 11, 10, 13};
+      min_sectors = 2 * lengths.size() + 30;
+      start_watchdog();
+      env.program_common(4);
+
+      // Send gates of none to a dozen groups
+      $display("gates of 1 to 14 beats back to back");
+      start_polling();
+      for (int k = 0; k < 2; k++) foreach (lengths[i]) env.send_noise(lengths[i]);
+      env.wait_sent();
+      stop_polling();
+      env.drain();
+      check_report(env.scoreboard.sectors.size() - 1);
+
+      // Send the shortest sectors
+      $display("shortest sectors back to back");
+      env.write(RegLoopLen, 0);
+      env.write(RegSyncPattern, 32'h0000_008F);
+      env.write(RegSyncCtrl, 32'h0020_0008);
+      train(1, 10, 0);
+      train(5, 10, 1);
+      $display(
+          "%0d sectors found their mark, %0d data symbols decided, %0d in the last four groups",
+          found, decided, undecided);
+      if (found < 10)
+        env.scoreboard.error($sformatf("only %0d shortest sectors found their mark", found));
+      if (decided == 0 || undecided == 0)
+        env.scoreboard.error("the data symbols did not fall both before and in the last groups");
+    endtask
+  endclass
+
   // Test by name
   class jeq_test_factory;
     static function jeq_test create(string name);
@@ -2809,6 +3510,10 @@ package bhr_jeq_tb_pkg;
       jeq_test_lms_steps lms_steps;
       jeq_test_reset_mid reset_mid;
       jeq_test_random random;
+      jeq_test_first_sectors first_sectors;
+      jeq_test_close_slots close_slots;
+      jeq_test_short_tracking short_tracking;
+      jeq_test_min_back_to_back min_back_to_back;
       case (name)
         "smoke": begin
           smoke = new();
@@ -2893,6 +3598,22 @@ package bhr_jeq_tb_pkg;
         "random": begin
           random = new();
           return random;
+        end
+        "first_sectors": begin
+          first_sectors = new();
+          return first_sectors;
+        end
+        "close_slots": begin
+          close_slots = new();
+          return close_slots;
+        end
+        "short_tracking": begin
+          short_tracking = new();
+          return short_tracking;
+        end
+        "min_back_to_back": begin
+          min_back_to_back = new();
+          return min_back_to_back;
         end
         default: return null;
       endcase
