@@ -613,7 +613,7 @@ A row keeps its fault for as long as its code is in the design. The rows below w
      - The lanes' merge buffers moved into arrays of their own, and a check of the descriptor spacing was added.
    * - ``m008``
      - Dropped, after ``lane_random`` had killed it
-     - Its line, ``if (!start_i) begin`` in ``bhr_lane_acs``, was the start select that left the engine when F and B began to start from a copy of the acquisition end states.
+     - Its line, ``if (!start_i) begin`` in ``bhr_lane_acs``, left when F and B began to start from a copy of the acquisition end states. The select between stepping and starting is now one line, ``assign metric_d = start_i ? start_next : loop_next;`` (line 142). The same fault there (``!start_i``) was run once on a scratch copy of the table and ``lane_random`` killed it by ``MetricSpread_A`` and model mismatches. It is not a row of the table.
    * - ``m010``
      - Test ``erasure_bursts`` to ``throughput``
      - With the parity held, every sector takes the same snapshot, so each first beat waits until the last slots of the sector before have read it. That costs rate but changes no value. ``erasure_bursts`` lets the row survive, and ``throughput`` kills it.
@@ -646,7 +646,7 @@ A row keeps its fault for as long as its code is in the design. The rows below w
      - The bank's rework put lines above it.
    * - ``m026``
      - Dropped, after ``bmu_random`` had killed it
-     - Its line, ``high2_q <= high2_d;`` in ``bhr_bmu_pattern``, left when the pattern unit's products were given carry-save stages.
+     - Its line, ``high2_q <= high2_d;`` in ``bhr_bmu_pattern``, left when the pattern unit's products were given carry-save stages. That stage is now the carry-save pair of the error tree. The carry word inverted (``error_carry_q <= ~(error_carry_d);``, line 309) and the sum word inverted (line 308) were each run once on a scratch copy of the table, and ``bmu_random`` killed both by gamma mismatches. Neither is a row of the table.
    * - ``m028``
      - ``bhr_csr.sv`` line 169 to 240
      - The adaptation and quality registers and the registered APB decode put lines above it.

@@ -55,7 +55,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 | `make adaptation` | Four training sectors from a pattern-independent bank, the learned bank against one shared predictor set and against a double-precision RLS fed the same updates | yes |
 | `make coverage` | The detector's tests under Verilator: lines and branches of every design file as lcov counts them, every cover property and covergroup bin, and the exclusions checked against their lines | yes |
 | `make formal` | The proof tasks of `formal/*.sby` except those named `*_full`, then their harnesses in the simulator | yes |
-| `make mutants` | Every row of the mutant table `dv/mutants/table.tsv` against its test | yes |
+| `make mutants` | Every row of the mutant table `dv/mutants/table.tsv` against its test, and the proof of each row proved equivalent; `MUTANT_BLOCK=bhr_ddnp` or `bhr_jeq` keeps one block's rows | yes |
 | `make regress SEEDS=N` | The all-features regression on N more seeds | no |
 | `make accuracy-long` | The accuracy measurement on 40 channel sectors and 32 white-noise sectors of other seeds | no |
 | `make formal-full` | Every proof task, the `*_full` ones included | no |
@@ -72,7 +72,7 @@ The test command is `make test`. It builds the testbenches and runs every top-le
 
 ### Continuous integration
 
-`.ci/run` installs the Debian packages that the checks use and runs the detector's steps: `make versions`, `make elab`, `make lint` (in the background beside `make accuracy` and `make adaptation`), `make test`, `make coverage`, `make formal` and `make mutants`, each also after a failure. `make elab`, `make lint`, `make test` and `make formal` also take in the equalizer, so its checks count in these times. The steps take their job counts from the number of cores, except that `make coverage` runs at most three jobs, because six of its testbench builds at once ran out of the machine's 23 GB of memory. Each step prints its wall time, and the run closes with a table of the time of every step and of the detector's steps together, and with the test count. Another block's steps go in a function of their own beside `detector_steps` in `.ci/run`, so that they are timed apart.
+`.ci/run` installs the Debian packages that the checks use and runs the detector's steps: `make versions`, `make elab`, `make lint` (in the background beside `make accuracy` and `make adaptation`), `make test`, `make coverage`, `make formal` and `make mutants MUTANT_BLOCK=bhr_ddnp`, each also after a failure. The equalizer's steps, `make jeq-accuracy` and `make mutants MUTANT_BLOCK=bhr_jeq`, follow. `make elab`, `make lint`, `make test` and `make formal` also take in the equalizer, so its checks count in these times. The steps take their job counts from the number of cores, except that `make coverage` runs at most three jobs, because six of its testbench builds at once ran out of the machine's 23 GB of memory. Each step prints its wall time, and the run closes with a table of the time of every step, of the detector's steps and of the equalizer's steps, with the test count and with the mutant counts of each block. Another block's steps go in a function of their own beside `detector_steps` in `.ci/run`, so that they are timed apart.
 
 CI runs every test at the length listed in `dv/tests.mk`, every mutant row, and every proof task but thirteen. The twelve span-3 and span-4 slices of the recursion engine proofs and the 68-cycle bound of the merge at full size are left to `make formal-full`, because on two cores they alone took longer than the formal step can have (see *Formal proofs*). Accuracy is measured on ten sectors in CI and on forty by `make accuracy-long`, and the regression runs three seeds in CI and any number with `make regress`.
 
@@ -119,7 +119,7 @@ Every figure below was measured on the RTL of this release by the make target na
 | Learned taps against a double-precision RLS fed the same updates | within 0.05 | within 0.00087 | `make adaptation` |
 | All-features regression, at least 100 sectors a seed | every check passes | 3 seeds in CI and 24 more (1001 to 1024) passed, three of them on a second run (two time-outs under memory pressure, one corner check of the test corrected) | `make test` (`regress_a` to `regress_c`), `make regress SEEDS=24` |
 | Line and branch coverage of every design file, and the cover points of the test plan | at least 90%, every point hit or listed with its reason | every file at least 94.7% of its lines and 100% of its branches as lcov counts them (2,143 of 2,149 lines, 791 of 791 branches, 51 reasoned exclusions checked against their lines), 49 of 49 cover properties and 339 of 339 covergroup bins hit, none listed | `make coverage` |
-| Mutants of the table | every one killed, at most two waived | 44 rows: 42 killed, 2 waived as equivalent | `make mutants` |
+| Mutants of the detector's rows | every one killed or proved equivalent, at most two waived | 44 rows: 42 killed, 2 proved equivalent (`m021` by the equivalence checker at `bhr_ingress_intake`, `m009` by a formal harness), none waived | `make mutants MUTANT_BLOCK=bhr_ddnp` |
 | Mutation probe of the control logic (outside the table) | | Control units: 590 mutants, 525 killed (12 of them by tests added for the probe), 33 did not build, 28 equivalent (2 proved), 4 survivors listed with their reasons, none undecided. BMU and lane on their RTL before the branch cost's cap moved to the quadratic term: 369 mutants, 309 killed, 7 did not build, 53 equivalent by reasoning | `make probe` |
 | Setup slack at 600 MHz, ASAP7 slow corner, whole design, after 25 ps of clock uncertainty | at least 0 | +24.7 ps in the timing report, total negative slack 0, synthesizer's layout estimate +2 ps | `make synth` |
 | Layouts, both corners | every net routed, no DRC violation, no negative setup or hold slack | 14 units passed (table below), `bhr_merge` among them laid out whole past the specification's 40,000 cells; every module but the top and its reset synchronizer lies inside one of them | `make pnr` |
@@ -176,7 +176,8 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The candidate proof takes the gap to the next erasure from its contract, and the bank proof assumes the contract of its neighbours (for example that the in-flight signal covers every write-back).
 - The merge's descriptor FIFO would overflow if one lane handed empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, and an assertion (`DescSpacing_A`) checks it, but the merge does not guard against it in logic.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed. lcov counts every point on a line that holds more than one as a branch, and none alone on its line, so a `case` item on a line of its own is counted as a line only (*Verification*, section *Coverage*). The BMU's lines and branches come from its unit testbench alone.
-- Two mutants of the table are waived as equivalent by reasoning, not by a proof (m009, m021 in `dv/mutants/table.tsv`).
+- The proof of mutant `m009` holds the ingress's input back for the first two cycles after reset, because in `bhr_ddnp` that hold is the bank's initialization pass on the same reset. A second task proves the bank busy in those cycles, but the wiring of the bank's busy signal to the ingress hold is read from `bhr_ddnp.sv`, not proved. The harness also takes the two ingress registers without a reset to power up alike in both copies (*Verification*, section *Mutant table*).
+- The harnesses of the mutant proofs name the registers of their units one by one, so a register added to such a unit makes its proof fail until the harness names it too. Two rows (`m006`, `m049`) have code that also stands on another line of their file, so the runner finds them only at their recorded line.
 - The mutation probe of the BMU and lane was run on their RTL before the branch cost's cap moved to the quadratic term and the metrics grew to 16 bits. Its rows follow their lines, 13 rows whose lines the change removed left the table, and the probe was not run again on these units (*Verification*, section *Mutation probe*).
 - The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of the BMU and lane met only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
