@@ -119,6 +119,9 @@ include tools/equiv.mk
 # Synthesis
 # The ASAP7 RVT cells at the slow corner, then the register-file macro, whose library is
 # read last because the first library sets the time unit (ps).
+# The flow's folder defaults to where this machine keeps it, because CI may start with a bare
+# environment and the mutant proofs read the cell libraries.
+FLOW_HOME ?= /opt/orfs/flow
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
