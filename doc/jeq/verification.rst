@@ -40,7 +40,7 @@ Outcomes that depend on cycles are checked by rules:
 * Latency. With the output ready since the sector's first beat and the gate arriving beat after beat, every data symbol must leave within 64 cycles of the beat that carried its group's last tap sample. The closing beat of a cut gate is measured from the gate's last beat when that is later.
 * Throughput. ``s_axis_tready_o`` must be high in every cycle outside reset, and low with ``pready_o`` and ``m_axis_tvalid_o`` in reset and the two cycles after it.
 
-A test fails on any mismatch, on an assertion of the design or the testbench, when the block does not drain within 200,000 cycles, or when it checked fewer sectors than it needs.
+A test fails on any mismatch, on an assertion of the design or the testbench, when the block does not drain within 200,000 cycles, or when it checked fewer sectors than it needs. Every test also has a cycle budget of about four times its longest run over the seeds of ``dv/jeq/tests.mk`` and ``make jeq-regress``, and the random test's budget grows with its sector count. A test that runs past its budget, for example because the block holds ``pready_o`` or ``s_axis_tready_o`` low, prints what the testbench still waits for and ends with ``TEST FAILED`` in the simulator, before the wall-clock limit of the run.
 
 Running the tests
 -----------------

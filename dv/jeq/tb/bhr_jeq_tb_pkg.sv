@@ -25,6 +25,7 @@ package bhr_jeq_tb_pkg;
   // beat has left
   localparam int REPORT_LAG = 400;
   localparam int DRAIN_LIMIT = 200000;
+  localparam longint DEFAULT_CYCLE_BUDGET = 100000;
 
   // Register offsets
   localparam int RegId = 'h000;
@@ -1774,6 +1775,42 @@ package bhr_jeq_tb_pkg;
       scoreboard.settle();
     endtask
 
+    // What the testbench still waits for, for the watchdog's message
+    function void show_waits();
+      int open = 0;
+      jeq_sector first_open;
+      if (apb.queue.size() > 0)
+        $display(
+            "watchdog: %0d register accesses queued, the oldest a %s of 0x%03h, pready %b",
+            apb.queue.size(),
+            apb.queue[0].write ? "write" : "read",
+            apb.queue[0].addr,
+            vif.pready
+        );
+      if (!source.idle())
+        $display(
+            "watchdog: the source holds beat %0d of its gate, %0d more gates queued",
+            source.beat,
+            source.queue.size()
+        );
+      foreach (scoreboard.sectors[i]) begin
+        jeq_sector s = scoreboard.sectors[i];
+        if (s.lost != 1 && !s.closed) begin
+          if (open == 0) first_open = s;
+          open++;
+        end
+      end
+      if (open > 0)
+        $display(
+            "watchdog: %0d sectors not closed, the oldest sector %0d with %0d beats out",
+            open,
+            first_open.seq,
+            first_open.out_data.size()
+        );
+      $display("watchdog: output ready %b, parked %b, hold %0d cycles", vif.m_axis_tready,
+               sink.parked, sink.hold_left);
+    endfunction
+
     // Read every register and tap; the scoreboard compares each read
     task read_all();
       logic [31:0] data;
@@ -1792,10 +1829,14 @@ package bhr_jeq_tb_pkg;
     string name;
     int min_sectors;
 
+    // Cycles the run may take, about four times the longest run measured over the seeds
+    longint cycle_budget;
+
     function void setup(virtual bhr_jeq_tb_if vif, string name, int unsigned seed);
       this.name = name;
       env = new(vif, name, seed);
       min_sectors = 1;
+      cycle_budget = DEFAULT_CYCLE_BUDGET;
     endfunction
 
     pure virtual task body();
@@ -1803,6 +1844,7 @@ package bhr_jeq_tb_pkg;
     task run();
       $display("test %s: start", name);
       env.start();
+      start_watchdog();
       env.apply_reset(4);
       body();
       env.drain();
@@ -1810,7 +1852,29 @@ package bhr_jeq_tb_pkg;
       finish();
     endtask
 
+    // End the run as failed once it passes its cycle budget, so that a block that stops
+    // answering fails in the simulator and not at the wall-clock limit. The budget is read in
+    // every cycle, so that body() can set it before its first wait.
+    task start_watchdog();
+      fork
+        begin
+          longint spent = 0;
+          while (spent < cycle_budget) begin
+            @(negedge env.vif.clk_i);
+            spent++;
+          end
+          $display("watchdog: test %s ran past its budget of %0d cycles", name, cycle_budget);
+          env.show_waits();
+          env.scoreboard.error($sformatf("the test ran past its budget of %0d cycles", cycle_budget
+                               ));
+          finish();
+          $finish;
+        end
+      join_none
+    endtask
+
     task finish();
+      $display("test %s: %0d cycles", name, env.cycle);
       env.scoreboard.summary();
       if (env.scoreboard.sectors_checked < min_sectors)
         env.scoreboard.error($sformatf(
@@ -1853,7 +1917,8 @@ package bhr_jeq_tb_pkg;
   // A few ordinary sectors
   class jeq_test_smoke extends jeq_test;
     virtual task body();
-      min_sectors = 3;
+      min_sectors  = 3;
+      cycle_budget = 5000;
       env.program_common(512);
       for (int i = 0; i < 3; i++) env.send_plan(env.plan());
       env.drain();
@@ -1865,7 +1930,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_sector_lengths extends jeq_test;
     virtual task body();
       int lengths[] = '{1, 2, 3, 5, 8, 17, 30, 70};
-      min_sectors = 14;
+      min_sectors  = 14;
+      cycle_budget = 14000;
       env.program_common(300);
       foreach (lengths[i]) env.send_noise(lengths[i]);
       for (int i = 0; i < 6; i++) begin
@@ -1884,7 +1950,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_full_length extends jeq_test;
     virtual task body();
       jeq_plan p;
-      min_sectors = 2;
+      min_sectors  = 2;
+      cycle_budget = 90000;
       env.program_common(DATA_LEN_MAX);
       env.write(RegRatio, ratio_of(1.0 + NominalRatio / 16777216.0 + 0.0005));
       p = env.plan();
@@ -1900,7 +1967,8 @@ package bhr_jeq_tb_pkg;
   // Read gates that end in acquisition, in the sync search and in the data
   class jeq_test_gate_ends extends jeq_test;
     virtual task body();
-      min_sectors = 9;
+      min_sectors  = 9;
+      cycle_budget = 6000;
       env.program_common(600);
       for (int i = 0; i < 9; i++) begin
         jeq_plan p = env.plan();
@@ -1919,7 +1987,8 @@ package bhr_jeq_tb_pkg;
   // The mark at each lane offset, and at the last position of the window
   class jeq_test_sync_lanes extends jeq_test;
     virtual task body();
-      min_sectors = 9;
+      min_sectors  = 9;
+      cycle_budget = 9000;
       env.program_common(200);
       for (int i = 0; i < 8; i++) begin
         jeq_plan p = env.plan();
@@ -1961,7 +2030,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       real ends[] = '{1.005, 1.24375};
       real offsets[] = '{0.002, -0.002, 0.0};
-      min_sectors = 11;
+      min_sectors  = 11;
+      cycle_budget = 12000;
       env.program_common(400);
       foreach (ends[i]) begin
         foreach (offsets[k]) begin
@@ -2026,7 +2096,8 @@ package bhr_jeq_tb_pkg;
           32'h003F_3F3F,
           32'h0
       };
-      min_sectors = 6;
+      min_sectors  = 6;
+      cycle_budget = 6500;
       env.program_common(300);
       foreach (skews[i]) begin
         env.write(RegSkew, skews[i]);
@@ -2040,7 +2111,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_stall_lost extends jeq_test;
     virtual task body();
       int stalls[] = '{1, 8, 63, 64, 65, 66, 200, 3000};
-      min_sectors = 10;
+      min_sectors  = 10;
+      cycle_budget = 38000;
       env.program_common(1200);
       foreach (stalls[i]) begin
         jeq_plan p = env.plan();
@@ -2069,7 +2141,8 @@ package bhr_jeq_tb_pkg;
       int offsets[] = '{100, 200, 150, 125, 175, 110};
       int low_sectors = 4;
       logic [31:0] data;
-      min_sectors = offsets.size();
+      min_sectors  = offsets.size();
+      cycle_budget = 12000;
       env.program_common(DataLen);
       foreach (offsets[i]) begin
         jeq_sector s;
@@ -2222,7 +2295,8 @@ package bhr_jeq_tb_pkg;
     endtask
 
     virtual task body();
-      min_sectors = 2 * SLOTS + 1;
+      min_sectors  = 2 * SLOTS + 1;
+      cycle_budget = 5000;
       scenario(1, 0);
       scenario(0, 1);
     endtask
@@ -2336,7 +2410,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       jeq_plan p;
       int old_even, new_even, old_odd, new_odd, beats, unused_old, unused_new;
-      min_sectors = 4 * SLOTS;
+      min_sectors  = 4 * SLOTS;
+      cycle_budget = 11000;
       env.program_common(DataLen);
       p = env.plan();
       p.data_bits = 400;
@@ -2377,7 +2452,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_back_to_back extends jeq_test;
     virtual task body();
       longint first, beats_before;
-      min_sectors = 6;
+      min_sectors  = 6;
+      cycle_budget = 7500;
       env.program_common(500);
       for (int i = 0; i < 6; i++) env.send_plan(env.plan());
       @(negedge env.vif.clk_i);
@@ -2399,7 +2475,8 @@ package bhr_jeq_tb_pkg;
   // Latency of every data symbol with the output ready
   class jeq_test_latency extends jeq_test;
     virtual task body();
-      min_sectors = 4;
+      min_sectors  = 4;
+      cycle_budget = 7000;
       env.program_common(800);
       for (int i = 0; i < 4; i++) begin
         jeq_plan p = env.plan();
@@ -2418,7 +2495,8 @@ package bhr_jeq_tb_pkg;
   // Writes of taps, ratio and gains while sectors run take effect from the next sector
   class jeq_test_apb_during extends jeq_test;
     virtual task body();
-      min_sectors = 8;
+      min_sectors  = 8;
+      cycle_budget = 14000;
       env.program_common(700);
       env.write(RegLms, 32'h0000_0404);
       for (int i = 0; i < 8; i++) begin
@@ -2467,7 +2545,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       jeq_plan p;
       real nominal = 1.0 + NominalRatio / 16777216.0;
-      min_sectors = 7;
+      min_sectors  = 7;
+      cycle_budget = 16000;
       env.program_common(1500);
       // Carry between sectors read at a small offset
       for (int i = 0; i < 3; i++) begin
@@ -2510,7 +2589,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_mode_switch extends jeq_test;
     virtual task body();
       int lengths[] = '{24, 25, 30, 33, 34, 35, 38, 39, 48, 96};
-      min_sectors = 10;
+      min_sectors  = 10;
+      cycle_budget = 9500;
       env.program_common(400);
       foreach (lengths[i]) begin
         env.write(RegLoopLen, lengths[i]);
@@ -2524,7 +2604,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_asym_targets extends jeq_test;
     virtual task body();
       logic [31:0] targets[] = '{32'h0006_1310, 32'h0005_0E10, 32'h0010_2010, 32'h0006_1310};
-      min_sectors = 8;
+      min_sectors  = 8;
+      cycle_budget = 9500;
       env.program_common(500);
       foreach (targets[i]) begin
         env.write(RegTarget, targets[i]);
@@ -2553,7 +2634,8 @@ package bhr_jeq_tb_pkg;
       int lengths[] = '{1, 2, 4, 5, 9};
       logic [31:0] lms[] = '{32'h0000_0400, 32'h0000_0004, 32'h0000_0900, 32'h0000_0C02};
       logic [31:0] data;
-      min_sectors = 20;
+      min_sectors  = 20;
+      cycle_budget = 52000;
       foreach (lms[m]) begin
         foreach (lengths[i]) begin
           jeq_plan p;
@@ -2594,7 +2676,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       logic [31:0] data;
       int addrs[] = '{'h034, 'h038, 'h03C, 'h058, 'h05C, 'h074, 'h0FC, 'h150, 'hFFC};
-      min_sectors = 5;
+      min_sectors  = 5;
+      cycle_budget = 26000;
 
       // Reset values and the map
       env.read_all();
@@ -2676,7 +2759,8 @@ package bhr_jeq_tb_pkg;
       jeq_apb_item read_item;
       bit held;
       int held_count;
-      min_sectors = 4;
+      min_sectors  = 4;
+      cycle_budget = 12000;
       env.program_common(600);
       for (int i = 0; i < 3; i++) begin
         jeq_plan p = env.plan();
@@ -2724,7 +2808,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       int sectors;
       if (!$value$plusargs("SECTORS=%d", sectors)) sectors = 40;
-      min_sectors = sectors / 2;
+      min_sectors  = sectors / 2;
+      cycle_budget = 20000 + 1800 * sectors;
       env.program_common(400);
       env.sink.stall_percent = 1;
       env.sink.stall_min = 1;
@@ -2787,27 +2872,12 @@ package bhr_jeq_tb_pkg;
 
   // Base of the tests that read each sector's report back and compare it with the model
   virtual class jeq_report_test extends jeq_test;
-    localparam int CycleBudget = 100000;
     bit polling;
     int polls;
     bit closing_waited;
     int closings;
     int slot_closings[SLOTS];
     int slot_stalled[SLOTS];
-
-    // End the test as failed once it runs past its cycle budget, so that a block that never
-    // answers fails in the simulator instead of at the wall-clock limit
-    task start_watchdog();
-      fork
-        begin
-          env.wait_cycles(CycleBudget);
-          $display("watchdog: the test ran past %0d cycles", CycleBudget);
-          env.scoreboard.error($sformatf("the test ran past %0d cycles", CycleBudget));
-          finish();
-          $finish;
-        end
-      join_none
-    endtask
 
     // Read a register and compare the bits of mask with an expected value
     task expect_reg(int addr, logic [31:0] want, string what, output longint complete,
@@ -3089,8 +3159,8 @@ package bhr_jeq_tb_pkg;
       jeq_plan p;
       jeq_stim stim;
       int points[6];
-      min_sectors = 18;
-      start_watchdog();
+      min_sectors  = 18;
+      cycle_budget = 18000;
 
       // Start after the power-on reset
       $display("after the power-on reset: two sectors that find their mark");
@@ -3202,8 +3272,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       jeq_stim stim;
       int seq;
-      min_sectors = SLOTS * Laps;
-      start_watchdog();
+      min_sectors  = SLOTS * Laps;
+      cycle_budget = 28000;
       watch_closings();
       env.program_common(4);
       env.write(RegLoopLen, Acq);
@@ -3368,8 +3438,8 @@ package bhr_jeq_tb_pkg;
       int tails[] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 12, 13, 14, 15, 24, 25, 26};
       int extras[] = '{DELAY_TRK, DELAY_TRK - 1, DELAY_TRK, DELAY_TRK - 1};
       int found = 0;
-      min_sectors = tails.size() + 2 * extras.size();
-      start_watchdog();
+      min_sectors  = tails.size() + 2 * extras.size();
+      cycle_budget = 16000;
       env.program_common(24);
       env.write(RegLoopLen, Acq);
       env.write(RegSyncCtrl, 32'h0020_0110);
@@ -3456,8 +3526,8 @@ package bhr_jeq_tb_pkg;
 
     virtual task body();
       int lengths[] = '{1, 7, 2, 12, 5, 3, 9, 4, 14, 6, 8, 11, 10, 13};
-      min_sectors = 2 * lengths.size() + 30;
-      start_watchdog();
+      min_sectors  = 2 * lengths.size() + 30;
+      cycle_budget = 10000;
       env.program_common(4);
 
       // Send gates of none to a dozen groups
