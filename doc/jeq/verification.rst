@@ -35,7 +35,7 @@ Outcomes that depend on cycles are checked by rules:
 
 * Lost sectors. A slot is free from the cycle after the later of two events, the take of the sector's last output beat and its report. The report's cycle is not visible at the ports, but it falls after the gate's last beat and at most 32 cycles after it. At a first beat, the scoreboard counts the sectors that certainly hold a slot (their last beat is taken in that cycle or later, or their gate ended in the cycle before) and those that may hold one (their last beat is taken in that cycle or later, or their gate ended 32 cycles before or less). A sector is lost when 16 certainly hold, kept when fewer than 16 may hold, and otherwise decided by the tag of the next sector that leaves. A test that has measured a report's cycle gives it to the scoreboard, which then decides exactly. The output sequence must be the input sequence without the lost sectors.
 * Overflow. A sector with ``OVERFLOW`` must leave a prefix of whole beats of its expected data, then a beat with ``tkeep`` 0, ``tlast`` and the flags, with ``TRUNCATED`` as the model gives it. The scoreboard keeps a bound on the beats in the 66-beat output FIFO. The bound is one in every cycle before which the output has been ready since ``m_axis_tvalid_o`` was last low. In other cycles it grows by one, less one for a beat without ``tlast`` that left in the cycle before, and stops at 66. An overflow is accepted only when the bound reached 66 after the sector's first beat.
-* Reports. A report's cycle is not visible at the ports, so a read of a counter, ``STATUS`` or a readout must match the register state after some number of the reports that can have happened, in order. A report must have happened 400 cycles after its sector's last beat left. ``SECTOR_COUNT``, ``LOST_COUNT`` and ``STATUS.LOST`` change at first beats and are checked to the cycle, including a clear in the same cycle.
+* Reports. A report's cycle is not visible at the ports, so a read of a counter, ``STATUS`` or a readout must match the register state after some number of the reports that can have happened, in order. A report can come from the cycle after the gate's last beat and must have come 32 cycles after it, whatever the output does, so it often comes before the sector's closing beat is taken. The report sets ``STATUS.OVERFLOW`` and counts ``OVERFLOW_COUNT``, but the ports show the flag only on the closing beat. The scoreboard therefore takes a sector's ``OVERFLOW`` from its closing beat, or as clear when the FIFO bound has stayed below 66 since its first beat. Otherwise a read of ``STATUS`` or ``OVERFLOW_COUNT`` waits until the closing beats show the flags, and is then compared with every state it can have read. ``SECTOR_COUNT``, ``LOST_COUNT`` and ``STATUS.LOST`` change at first beats and are checked to the cycle, including a clear in the same cycle.
 * Taps. A ``TAP`` read is compared when no sector is in flight, with the taps the model holds for the next sector.
 * Latency. With the output ready since the sector's first beat and the gate arriving beat after beat, every data symbol must leave within 64 cycles of the beat that carried its group's last tap sample. The closing beat of a cut gate is measured from the gate's last beat when that is later.
 * Throughput. ``s_axis_tready_o`` must be high in every cycle outside reset, and low with ``pready_o`` and ``m_axis_tvalid_o`` in reset and the two cycles after it.
@@ -106,6 +106,8 @@ Tests
      - Gates cut so that the model places 1 to 26 groups after an acquisition of 40, read 0.1% off the ratio, and gates cut so that their last group is D or D - 1 groups after the mark's group, each followed by a whole sector that must start with the carried frequency only after the first. Every report is read as in ``jeq_first_sectors``.
    * - ``jeq_min_back_to_back``
      - One-beat to 14-beat gates back to back, then sectors of the shortest acquisition and an 8-bit mark with one or five data symbols, cut shortly after the data and sent back to back, in the second train with noise gates between them. The readouts are read without pause while the gates arrive, and the last report of each train is read exactly. The data symbols must fall both in decided groups and in the last four groups of a sector.
+   * - ``jeq_overflow_status``
+     - Sectors sent from reset behind a parked output: one of 400 data symbols, which must overflow, one of 200, which must not, and the two in turn, where the second must overflow behind the first one's full FIFO. ``STATUS`` and ``OVERFLOW_COUNT`` are read without pause while the gates arrive, and once more after the last report is due and before any closing beat is taken, where they must already show every ``OVERFLOW`` flag. In a fourth run ``STATUS.OVERFLOW`` is cleared in that window and must stay clear after the closing beat.
    * - ``jeq_random``
      - Sixty sectors of random length, gaps, settings, tap writes, output stalls and register reads.
 

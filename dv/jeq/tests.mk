@@ -56,6 +56,11 @@ JEQ_TESTS += \
   jeq_short_tracking_frozen:tb_jeq:+TEST=short_tracking,+SEED=724,+FREEZE \
   jeq_min_back_to_back_frozen:tb_jeq:+TEST=min_back_to_back,+SEED=725,+FREEZE
 
+# STATUS and OVERFLOW_COUNT between the reports and the closing beats
+JEQ_TESTS += \
+  jeq_overflow_status:tb_jeq:+TEST=overflow_status,+SEED=726 \
+  jeq_overflow_status_frozen:tb_jeq:+TEST=overflow_status,+SEED=726,+FREEZE
+
 # Failing seeds of the regression
 JEQ_TESTS += \
   jeq_asym_targets_3002:tb_jeq:+TEST=asym_targets,+SEED=3002 \

@@ -21,8 +21,7 @@ package bhr_jeq_tb_pkg;
   localparam int REPORT_LIMIT = 32;
   localparam int TAP_WAIT_LIMIT = 200;
 
-  // Slack of the testbench: a read must show a report this many cycles after its sector's last
-  // beat has left
+  // Slack of the testbench: cycles without a beat after which the block counts as idle
   localparam int REPORT_LAG = 400;
   localparam int DRAIN_LIMIT = 200000;
   localparam longint DEFAULT_CYCLE_BUDGET = 100000;
@@ -369,6 +368,11 @@ package bhr_jeq_tb_pkg;
     longint final_freq;
     int final_phase;
 
+    // Sectors reported into this state whose OVERFLOW flag no closing beat has shown yet, for the
+    // sticky bit and for the count, which are cleared apart
+    jeq_sector status_open[$];
+    jeq_sector count_open[$];
+
     function jeq_reg_state copy();
       jeq_reg_state c = new();
       c.counts = counts;
@@ -379,6 +383,8 @@ package bhr_jeq_tb_pkg;
       c.sse = sse;
       c.final_freq = final_freq;
       c.final_phase = final_phase;
+      c.status_open = status_open;
+      c.count_open = count_open;
       return c;
     endfunction
 
@@ -386,7 +392,7 @@ package bhr_jeq_tb_pkg;
       if (counts[index] < 64'hFFFF_FFFF) counts[index]++;
     endfunction
 
-    function void report(jeq_sector s, bit overflow);
+    function void report(jeq_sector s, bit overflow_known, bit overflow);
       jeq_sector_result r = s.res;
       last_tag = r.tag;
       valid = 1;
@@ -402,7 +408,10 @@ package bhr_jeq_tb_pkg;
         add(2);
         status[StatusTruncated] = 1;
       end
-      if (overflow) begin
+      if (!overflow_known) begin
+        status_open.push_back(s);
+        count_open.push_back(s);
+      end else if (overflow) begin
         add(3);
         status[StatusOverflow] = 1;
       end
@@ -410,6 +419,30 @@ package bhr_jeq_tb_pkg;
         add(5);
         status[StatusClamp] = 1;
       end
+    endfunction
+
+    // Take in the OVERFLOW flag that a sector's closing beat shows
+    function void learn(jeq_sector s, bit overflow);
+      for (int i = 0; i < status_open.size(); i++) begin
+        if (status_open[i] == s) begin
+          status_open.delete(i);
+          if (overflow) status[StatusOverflow] = 1;
+          break;
+        end
+      end
+      for (int i = 0; i < count_open.size(); i++) begin
+        if (count_open[i] == s) begin
+          count_open.delete(i);
+          if (overflow) add(3);
+          break;
+        end
+      end
+    endfunction
+
+    // A register whose value still waits on OVERFLOW flags
+    function bit open_for(int addr);
+      if (addr == RegStatus) return status_open.size() > 0 && !status[StatusOverflow];
+      return addr == RegOverflowCount && count_open.size() > 0;
     endfunction
 
     // Value of a register this state holds; counts 0 and 4 and the LOST bit come from events
@@ -428,6 +461,17 @@ package bhr_jeq_tb_pkg;
         default: return 0;
       endcase
     endfunction
+  endclass
+
+  // Read of STATUS or OVERFLOW_COUNT that waits for closing beats to show OVERFLOW flags, with the
+  // states it may have read
+  class jeq_deferred_read;
+    longint cycle;
+    int word;
+    logic [31:0] rdata;
+    bit lost_known;
+    logic [31:0] lost_bit;
+    jeq_reg_state states[$];
   endclass
 
   // Cover points of the test plan
@@ -606,6 +650,7 @@ package bhr_jeq_tb_pkg;
     jeq_reg_state applied;
     bit applied_flag[int];
     bit reports_uncertain;
+    jeq_deferred_read deferred[$];
 
     // Sectors since reset, in input order
     jeq_sector sectors[$];
@@ -634,6 +679,7 @@ package bhr_jeq_tb_pkg;
     int beats_checked;
     int reads_checked;
     int reads_unchecked;
+    int reads_deferred;
     int lost_seen;
     int overflow_seen;
     int latency_checked;
@@ -666,6 +712,14 @@ package bhr_jeq_tb_pkg;
       ratio_write_cycle.delete();
       clear_cycle = cycle;
       lost_clear_cycle = cycle;
+      if (deferred.size() > 0) begin
+        info($sformatf(
+             "%0d reads that waited on a closing beat are left unchecked by the reset",
+             deferred.size()
+             ));
+        reads_unchecked += deferred.size();
+        deferred.delete();
+      end
       applied = new();
       applied_flag.delete();
       reports_uncertain = 0;
@@ -839,7 +893,8 @@ package bhr_jeq_tb_pkg;
       compare_beats(s);
     endfunction
 
-    // Reports of closed sectors, in order
+    // Sectors whose report can come, in order. A report needs the gate's end, not the closing
+    // beat.
     function void advance_reports();
       while (report_index < sectors.size()) begin
         jeq_sector s = sectors[report_index];
@@ -847,7 +902,7 @@ package bhr_jeq_tb_pkg;
           report_index++;
           continue;
         end
-        if (!s.modeled || !s.closed) break;
+        if (!s.modeled) break;
         s.reported = 1;
         report_index++;
       end
@@ -898,6 +953,7 @@ package bhr_jeq_tb_pkg;
         s.close_cycle = cycle;
         s.fifo_full_seen = last_full_cycle >= s.first_cycle;
         out_index++;
+        learn_overflow(s);
       end
       advance_model();
       compare_beats(s);
@@ -1118,16 +1174,18 @@ package bhr_jeq_tb_pkg;
       if (word == RegStatus) begin
         logic [4:0] clear = 5'(wdata & mask);
         commit_reports(cycle);
-        if (report_pending() && (clear & 5'b11101) != 0) reports_uncertain = 1;
+        if (report_pending(cycle) && (clear & 5'b11101) != 0) reports_uncertain = 1;
         applied.status &= ~clear;
+        if (clear[StatusOverflow]) applied.status_open.delete();
         if (clear[StatusLost]) lost_clear_cycle = cycle;
         return;
       end
       if (word == RegCmd) begin
         if (strb[0] && wdata[0]) begin
           commit_reports(cycle);
-          if (report_pending()) reports_uncertain = 1;
+          if (report_pending(cycle)) reports_uncertain = 1;
           foreach (applied.counts[i]) applied.counts[i] = 0;
+          applied.count_open.delete();
           clear_cycle = cycle;
         end
         return;
@@ -1142,12 +1200,23 @@ package bhr_jeq_tb_pkg;
       rw_value[slot] = ((rw_value[slot] & ~mask) | (wdata & mask)) & RwMask[slot];
     endfunction
 
+    // A report comes at most REPORT_LIMIT cycles after the gate's last beat, whatever the output
+    // does, or in the cycle a test measured. A read shows it from the next cycle on.
+    function bit report_due(jeq_sector s, longint cycle);
+      if (s.report_known) return s.report_cycle < cycle;
+      return s.end_cycle + REPORT_LIMIT < cycle;
+    endfunction
+
+    function bit report_possible(jeq_sector s, longint cycle);
+      if (s.report_known) return s.report_cycle < cycle;
+      return s.ended && s.end_cycle < cycle;
+    endfunction
+
     // Reports that must have happened by now
     function void commit_reports(longint cycle);
       foreach (sectors[i]) begin
         jeq_sector s = sectors[i];
-        if (s.lost == 2 && s.reported && !s_applied(s) && s.close_cycle < cycle - REPORT_LAG)
-          apply_report(s);
+        if (s.lost == 2 && s.reported && !s_applied(s) && report_due(s, cycle)) apply_report(s);
       end
     endfunction
 
@@ -1160,18 +1229,65 @@ package bhr_jeq_tb_pkg;
         jeq_sector o = sectors[i];
         if (o.seq > s.seq) break;
         if (o.lost == 2 && o.reported && !s_applied(o)) begin
-          applied.report(o, o.overflowed);
+          report_into(applied, o);
           applied_flag[o.seq] = 1;
         end
       end
     endfunction
 
-    function bit report_pending();
+    // Reports that may or may not have happened by this cycle
+    function bit report_pending(longint cycle);
       foreach (sectors[i]) begin
         jeq_sector s = sectors[i];
-        if (s.lost != 1 && !s_applied(s)) return 1;
+        if (s.lost != 1 && !s_applied(s) && report_possible(s, cycle)) return 1;
       end
       return 0;
+    endfunction
+
+    // OVERFLOW flag of a sector that may have been reported. Its closing beat shows it. Before
+    // that the flag is known to be clear when the FIFO cannot have been full since the sector's
+    // first beat, because every data beat has entered by the report.
+    function bit overflow_known(jeq_sector s, output bit overflow);
+      overflow = 0;
+      if (s.closed) begin
+        overflow = s.out_user[$][FlagOverflow];
+        return 1;
+      end
+      return last_full_cycle < s.first_cycle;
+    endfunction
+
+    function void report_into(jeq_reg_state state, jeq_sector s);
+      bit overflow;
+      bit known = overflow_known(s, overflow);
+      state.report(s, known, overflow);
+    endfunction
+
+    // Give the flag of a closing beat to the applied state and to the reads that wait for it
+    function void learn_overflow(jeq_sector s);
+      bit overflow = s.out_user[$][FlagOverflow];
+      applied.learn(s, overflow);
+      for (int i = 0; i < deferred.size(); i++) begin
+        jeq_deferred_read d = deferred[i];
+        bit open = 0, matched = 0;
+        foreach (d.states[k]) begin
+          d.states[k].learn(s, overflow);
+          if (d.states[k].open_for(d.word)) open = 1;
+          else if (read_matches(d.states[k], d.word, d.rdata, d.lost_known, d.lost_bit))
+            matched = 1;
+        end
+        if (matched) reads_checked++;
+        else if (!open)
+          error($sformatf(
+                "read 0x%03h in cycle %0d: 0x%08h matches no state once the OVERFLOW flags are known",
+                d.word,
+                d.cycle,
+                d.rdata
+                ));
+        if (matched || !open) begin
+          deferred.delete(i);
+          i--;
+        end
+      end
     endfunction
 
     // Counts that first beats make
@@ -1233,9 +1349,12 @@ package bhr_jeq_tb_pkg;
     // state after some number of the reports that may have happened, in order
     function void check_report_read(longint cycle, int word, logic [31:0] rdata);
       jeq_reg_state trial;
+      jeq_reg_state open_states[$];
       jeq_sector candidates[$];
       logic [31:0] lost_bit;
       bit lost_known;
+      int first = -1;
+      bit settled = 0;
       if (reports_uncertain && (word == RegStatus || (word >= RegSectorCount &&
                                                       word <= RegClampCount))) begin
         reads_unchecked++;
@@ -1245,36 +1364,75 @@ package bhr_jeq_tb_pkg;
       lost_known = event_value(cycle, RegStatus, lost_bit);
       foreach (sectors[i]) begin
         jeq_sector s = sectors[i];
-        if (s.lost == 2 && s.modeled && !s_applied(s) && s.first_cycle < cycle)
-          candidates.push_back(s);
         if (s.lost == 0) break;
+        if (s.lost == 2 && s.reported && !s_applied(s) && report_possible(s, cycle))
+          candidates.push_back(s);
       end
+
+      // Try every number of reports, keeping the states that still wait on a flag
       trial = applied.copy();
       for (int k = 0; k <= candidates.size(); k++) begin
-        logic [31:0] value = trial.value(word);
-        logic [31:0] got = rdata;
-        if (word == RegStatus) begin
-          if (!lost_known) got[StatusLost] = 0;
-          else value[StatusLost] = lost_bit[0];
+        if (read_matches(trial, word, rdata, lost_known, lost_bit)) begin
+          if (first < 0) first = k;
+          if (!trial.open_for(word)) settled = 1;
+          else open_states.push_back(trial.copy());
         end
-        if (got === value) begin
-          for (int i = 0; i < k; i++) if (candidates[i].reported) apply_report(candidates[i]);
-          reads_checked++;
-          return;
-        end
-        if (k < candidates.size()) trial.report(candidates[k], candidates[k].overflowed);
+        if (k < candidates.size()) report_into(trial, candidates[k]);
       end
-      error($sformatf(
-            "read 0x%03h: 0x%08h matches no state between 0x%08h and 0x%08h",
-            word,
-            rdata,
-            applied.value(
-                word
-            ),
-            trial.value(
-                word
-            )
-            ));
+      if (first < 0) begin
+        error($sformatf(
+              "read 0x%03h: 0x%08h matches no state between 0x%08h and 0x%08h",
+              word,
+              rdata,
+              applied.value(
+                  word
+              ),
+              trial.value(
+                  word
+              )
+              ));
+        return;
+      end
+
+      // The fewest reports that match must have happened
+      if (first > 0) apply_report(candidates[first-1]);
+      if (settled) begin
+        reads_checked++;
+        return;
+      end
+      begin
+        jeq_deferred_read d = new();
+        d.cycle = cycle;
+        d.word = word;
+        d.rdata = rdata;
+        d.lost_known = lost_known;
+        d.lost_bit = lost_bit;
+        d.states = open_states;
+        deferred.push_back(d);
+        reads_deferred++;
+      end
+    endfunction
+
+    // Compare a read with a state. A flag that no closing beat has shown yet is left out, and a
+    // count that waits on flags must lie within the range they allow.
+    function bit read_matches(jeq_reg_state state, int word, logic [31:0] rdata, bit lost_known,
+                              logic [31:0] lost_bit);
+      logic [31:0] value = state.value(word);
+      logic [31:0] got = rdata;
+      if (word == RegStatus) begin
+        if (!lost_known) got[StatusLost] = 0;
+        else value[StatusLost] = lost_bit[0];
+        if (state.open_for(word)) begin
+          got[StatusOverflow]   = 0;
+          value[StatusOverflow] = 0;
+        end
+      end
+      if (word == RegOverflowCount && state.open_for(word)) begin
+        longint most = longint'(value) + state.count_open.size();
+        if ($isunknown(got)) return 0;
+        return got >= value && longint'(got) <= most;
+      end
+      return got === value;
     endfunction
 
     // Sectors left undecided when nothing more leaves were lost
@@ -1294,6 +1452,11 @@ package bhr_jeq_tb_pkg;
                 "sector %0d (tag %0d) never closed: %0d beats out", s.seq, s.tag, s.out_data.size()
                 ));
       end
+      if (deferred.size() > 0) begin
+        info($sformatf("%0d reads still wait on a closing beat", deferred.size()));
+        reads_unchecked += deferred.size();
+        deferred.delete();
+      end
     endfunction
 
     function bit drained(longint cycle);
@@ -1310,6 +1473,8 @@ package bhr_jeq_tb_pkg;
                sectors_checked, beats_checked, lost_seen, overflow_seen);
       $display("scoreboard: %0d register reads checked, %0d left unchecked mid-sector",
                reads_checked, reads_unchecked);
+      $display("scoreboard: %0d reads waited on a closing beat for their OVERFLOW flag",
+               reads_deferred);
       $display("scoreboard: %0d symbol latencies checked, worst %0d cycles", latency_checked,
                latency_worst);
     endfunction
@@ -2873,6 +3038,7 @@ package bhr_jeq_tb_pkg;
   // Base of the tests that read each sector's report back and compare it with the model
   virtual class jeq_report_test extends jeq_test;
     bit polling;
+    bit poll_flags;
     int polls;
     bit closing_waited;
     int closings;
@@ -2940,8 +3106,10 @@ package bhr_jeq_tb_pkg;
     // Counters and sticky flags of every sector up to seq since reset
     task check_counts(int seq);
       longint complete;
+      logic [31:0] data;
       int miss = 0, truncated = 0, overflow = 0, lost = 0, clamp = 0;
       bit overflow_known = 1;
+      bit flag;
       logic [31:0] status = 0;
       for (int i = 0; i <= seq; i++) begin
         jeq_sector s = env.scoreboard.sectors[i];
@@ -2956,7 +3124,7 @@ package bhr_jeq_tb_pkg;
         miss += s.res.sync_miss;
         truncated += s.res.truncated;
         clamp += s.res.clamp;
-        if (s.closed) overflow += s.overflowed;
+        if (env.scoreboard.overflow_known(s, flag)) overflow += flag;
         else overflow_known = 0;
       end
       status[StatusSyncMiss] = miss > 0;
@@ -2969,22 +3137,29 @@ package bhr_jeq_tb_pkg;
       expect_reg(RegTruncatedCount, 32'(truncated), "TRUNCATED_COUNT", complete);
       expect_reg(RegClampCount, 32'(clamp), "CLAMP_COUNT", complete);
       expect_reg(RegLostCount, 32'(lost), "LOST_COUNT", complete);
+
+      // A flag that no closing beat has shown yet is compared by the scoreboard once it has
       if (overflow_known) begin
         expect_reg(RegOverflowCount, 32'(overflow), "OVERFLOW_COUNT", complete);
         expect_reg(RegStatus, status, "STATUS", complete);
-      end else expect_reg(RegStatus, status, "STATUS", complete, 32'h0F);
+      end else begin
+        env.read(RegOverflowCount, data);
+        expect_reg(RegStatus, status, "STATUS", complete, overflow > 0 ? 32'h1F : 32'h0F);
+      end
     endtask
 
-    // Read the readouts in turn while sectors run; the scoreboard matches every read against the
-    // reports that can have happened
+    // Read the readouts, or STATUS and OVERFLOW_COUNT when poll_flags is set, in turn while
+    // sectors run; the scoreboard matches every read against the reports that can have happened
     task start_polling();
       polling = 1;
       fork
         begin
-          int addrs[] = '{RegLastTag, RegSyncPos, RegSse, RegFinalFreq, RegFinalPhase};
+          int readouts[] = '{RegLastTag, RegSyncPos, RegSse, RegFinalFreq, RegFinalPhase};
+          int flags[] = '{RegStatus, RegOverflowCount};
           logic [31:0] data;
           while (polling) begin
-            env.read(addrs[polls%addrs.size()], data);
+            if (poll_flags) env.read(flags[polls%flags.size()], data);
+            else env.read(readouts[polls%readouts.size()], data);
             polls++;
           end
         end
@@ -2994,7 +3169,7 @@ package bhr_jeq_tb_pkg;
     task stop_polling();
       polling = 0;
       while (!env.apb.idle()) env.next_cycle();
-      $display("%0d readout reads while the sectors ran", polls);
+      $display("%0d %0s reads while the sectors ran", polls, poll_flags ? "flag" : "readout");
     endtask
 
     // Count the closing beats taken since reset and those that waited on a stalled output. The
@@ -3338,8 +3513,8 @@ package bhr_jeq_tb_pkg;
           env.sink.hold(200);
           env.wait_sent();
           s = env.scoreboard.sectors[seq];
-          wait_closed(s);
           check_report(seq);
+          wait_closed(s);
           if (!s.overflowed) env.scoreboard.error($sformatf("sector %0d did not overflow", seq));
         end else if (mode == 0) begin
           // Park until the report, then take every beat but the closing one and stall it
@@ -3556,6 +3731,97 @@ package bhr_jeq_tb_pkg;
     endtask
   endclass
 
+  // STATUS and OVERFLOW_COUNT between the reports of sectors and the take of their closing beats
+  class jeq_test_overflow_status extends jeq_report_test;
+    localparam int LongData = 400;
+    localparam int ShortData = 200;
+
+    // From reset, send one gate, or two when second_len is not 0, behind a parked output, read
+    // the flags once the last report is due, then release the output. STATUS and OVERFLOW_COUNT
+    // must show every flag from the report on, and a clear of OVERFLOW in that window must hold
+    // after the closing beats.
+    task scenario(int first_len, int second_len, bit clear_in_window);
+      int lengths[$];
+      int first, held = 0, overflows = 0;
+      longint complete;
+      bit want[$];
+      lengths.push_back(first_len);
+      if (second_len > 0) lengths.push_back(second_len);
+      $display("%0s behind a parked output%0s", second_len > 0 ? $sformatf
+               ("sectors of %0d and %0d data symbols", first_len, second_len) : $sformatf
+               ("a sector of %0d data symbols", first_len),
+               clear_in_window ? ", OVERFLOW cleared before the closing beat" : "");
+      env.apply_reset(3);
+      env.program_common(first_len);
+      first = env.scoreboard.sectors.size();
+
+      // Send the gates and read the flags all the while
+      env.sink.parked = 1;
+      poll_flags = 1;
+      polls = 0;
+      start_polling();
+      foreach (lengths[i]) begin
+        env.write(RegDataLen, lengths[i]);
+        env.send_plan(env.plan());
+        env.wait_sent();
+      end
+      env.until_cycle(env.scoreboard.sectors[$].end_cycle + REPORT_LIMIT + 8);
+      stop_polling();
+      check_report(env.scoreboard.sectors.size() - 1);
+
+      // Nothing leaves, so a sector overflows when its data beats do not fit the space left
+      for (int i = first; i < env.scoreboard.sectors.size(); i++) begin
+        jeq_sector s = env.scoreboard.sectors[i];
+        int data_beats = s.modeled ? env.scoreboard.expected_beats(s) - 1 : 0;
+        expect_found(i);
+        want.push_back(held + data_beats > FIFO_BEATS);
+        overflows += want[$];
+        held = held + data_beats > FIFO_BEATS ? FIFO_BEATS : held + data_beats;
+        if (s.out_data.size() != 0)
+          env.scoreboard.error($sformatf("sector %0d left while the output was parked", i));
+      end
+
+      // Read the flags between the reports and the closing beats
+      expect_reg(RegStatus, 32'(overflows > 0) << StatusOverflow,
+                 "STATUS.OVERFLOW before the closing beats", complete, 32'h1 << StatusOverflow);
+      expect_reg(RegOverflowCount, 32'(overflows), "OVERFLOW_COUNT before the closing beats",
+                 complete);
+      if (env.scoreboard.sectors[first].closed)
+        env.scoreboard.error("a closing beat was taken before the reads of the flags");
+      if (clear_in_window) begin
+        env.write(RegStatus, 32'h1 << StatusOverflow);
+        expect_reg(RegStatus, 32'h0, "STATUS.OVERFLOW after its clear", complete,
+                   32'h1 << StatusOverflow);
+      end
+
+      // Release the output and check the closing beats and the flags after them
+      start_polling();
+      env.sink.parked = 0;
+      for (int i = first; i < env.scoreboard.sectors.size(); i++) begin
+        jeq_sector s = env.scoreboard.sectors[i];
+        wait_closed(s);
+        if (s.overflowed != want[i-first])
+          env.scoreboard.error(
+              $sformatf(
+              "sector %0d closed with OVERFLOW %0d, expected %0d", i, s.overflowed, want[i-first]));
+      end
+      stop_polling();
+      expect_reg(RegStatus, 32'(overflows > 0 && !clear_in_window) << StatusOverflow,
+                 "STATUS.OVERFLOW after the closing beats", complete, 32'h1 << StatusOverflow);
+      expect_reg(RegOverflowCount, 32'(overflows), "OVERFLOW_COUNT after the closing beats",
+                 complete);
+    endtask
+
+    virtual task body();
+      min_sectors  = 5;
+      cycle_budget = 9000;
+      scenario(LongData, 0, 0);
+      scenario(ShortData, 0, 0);
+      scenario(LongData, ShortData, 0);
+      scenario(LongData, 0, 1);
+    endtask
+  endclass
+
   // Test by name
   class jeq_test_factory;
     static function jeq_test create(string name);
@@ -3584,6 +3850,7 @@ package bhr_jeq_tb_pkg;
       jeq_test_close_slots close_slots;
       jeq_test_short_tracking short_tracking;
       jeq_test_min_back_to_back min_back_to_back;
+      jeq_test_overflow_status overflow_status;
       case (name)
         "smoke": begin
           smoke = new();
@@ -3684,6 +3951,10 @@ package bhr_jeq_tb_pkg;
         "min_back_to_back": begin
           min_back_to_back = new();
           return min_back_to_back;
+        end
+        "overflow_status": begin
+          overflow_status = new();
+          return overflow_status;
         end
         default: return null;
       endcase
