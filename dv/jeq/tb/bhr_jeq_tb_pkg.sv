@@ -1946,7 +1946,7 @@ package bhr_jeq_tb_pkg;
       jeq_sector first_open;
       if (apb.queue.size() > 0)
         $display(
-            "watchdog: %0d register accesses queued, the oldest a %s of 0x%03h, pready %b",
+            "watchdog: %0d register accesses queued, the oldest a %0s of 0x%03h, pready %b",
             apb.queue.size(),
             apb.queue[0].write ? "write" : "read",
             apb.queue[0].addr,
