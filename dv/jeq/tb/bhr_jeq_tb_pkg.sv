@@ -21,10 +21,10 @@ package bhr_jeq_tb_pkg;
   localparam int REPORT_LIMIT = 32;
   localparam int TAP_WAIT_LIMIT = 200;
 
-  // Slack of the testbench: a read must show a report this many cycles after its sector's last
-  // beat has left
+  // Slack of the testbench: cycles without a beat after which the block counts as idle
   localparam int REPORT_LAG = 400;
   localparam int DRAIN_LIMIT = 200000;
+  localparam longint DEFAULT_CYCLE_BUDGET = 100000;
 
   // Register offsets
   localparam int RegId = 'h000;
@@ -368,6 +368,11 @@ package bhr_jeq_tb_pkg;
     longint final_freq;
     int final_phase;
 
+    // Sectors reported into this state whose OVERFLOW flag no closing beat has shown yet, for the
+    // sticky bit and for the count, which are cleared apart
+    jeq_sector status_open[$];
+    jeq_sector count_open[$];
+
     function jeq_reg_state copy();
       jeq_reg_state c = new();
       c.counts = counts;
@@ -378,6 +383,8 @@ package bhr_jeq_tb_pkg;
       c.sse = sse;
       c.final_freq = final_freq;
       c.final_phase = final_phase;
+      c.status_open = status_open;
+      c.count_open = count_open;
       return c;
     endfunction
 
@@ -385,7 +392,7 @@ package bhr_jeq_tb_pkg;
       if (counts[index] < 64'hFFFF_FFFF) counts[index]++;
     endfunction
 
-    function void report(jeq_sector s, bit overflow);
+    function void report(jeq_sector s, bit overflow_known, bit overflow);
       jeq_sector_result r = s.res;
       last_tag = r.tag;
       valid = 1;
@@ -401,7 +408,10 @@ package bhr_jeq_tb_pkg;
         add(2);
         status[StatusTruncated] = 1;
       end
-      if (overflow) begin
+      if (!overflow_known) begin
+        status_open.push_back(s);
+        count_open.push_back(s);
+      end else if (overflow) begin
         add(3);
         status[StatusOverflow] = 1;
       end
@@ -409,6 +419,30 @@ package bhr_jeq_tb_pkg;
         add(5);
         status[StatusClamp] = 1;
       end
+    endfunction
+
+    // Take in the OVERFLOW flag that a sector's closing beat shows
+    function void learn(jeq_sector s, bit overflow);
+      for (int i = 0; i < status_open.size(); i++) begin
+        if (status_open[i] == s) begin
+          status_open.delete(i);
+          if (overflow) status[StatusOverflow] = 1;
+          break;
+        end
+      end
+      for (int i = 0; i < count_open.size(); i++) begin
+        if (count_open[i] == s) begin
+          count_open.delete(i);
+          if (overflow) add(3);
+          break;
+        end
+      end
+    endfunction
+
+    // A register whose value still waits on OVERFLOW flags
+    function bit open_for(int addr);
+      if (addr == RegStatus) return status_open.size() > 0 && !status[StatusOverflow];
+      return addr == RegOverflowCount && count_open.size() > 0;
     endfunction
 
     // Value of a register this state holds; counts 0 and 4 and the LOST bit come from events
@@ -427,6 +461,17 @@ package bhr_jeq_tb_pkg;
         default: return 0;
       endcase
     endfunction
+  endclass
+
+  // Read of STATUS or OVERFLOW_COUNT that waits for closing beats to show OVERFLOW flags, with the
+  // states it may have read
+  class jeq_deferred_read;
+    longint cycle;
+    int word;
+    logic [31:0] rdata;
+    bit lost_known;
+    logic [31:0] lost_bit;
+    jeq_reg_state states[$];
   endclass
 
   // Cover points of the test plan
@@ -605,6 +650,7 @@ package bhr_jeq_tb_pkg;
     jeq_reg_state applied;
     bit applied_flag[int];
     bit reports_uncertain;
+    jeq_deferred_read deferred[$];
 
     // Sectors since reset, in input order
     jeq_sector sectors[$];
@@ -633,6 +679,7 @@ package bhr_jeq_tb_pkg;
     int beats_checked;
     int reads_checked;
     int reads_unchecked;
+    int reads_deferred;
     int lost_seen;
     int overflow_seen;
     int latency_checked;
@@ -665,6 +712,14 @@ package bhr_jeq_tb_pkg;
       ratio_write_cycle.delete();
       clear_cycle = cycle;
       lost_clear_cycle = cycle;
+      if (deferred.size() > 0) begin
+        info($sformatf(
+             "%0d reads that waited on a closing beat are left unchecked by the reset",
+             deferred.size()
+             ));
+        reads_unchecked += deferred.size();
+        deferred.delete();
+      end
       applied = new();
       applied_flag.delete();
       reports_uncertain = 0;
@@ -838,7 +893,8 @@ package bhr_jeq_tb_pkg;
       compare_beats(s);
     endfunction
 
-    // Reports of closed sectors, in order
+    // Sectors whose report can come, in order. A report needs the gate's end, not the closing
+    // beat.
     function void advance_reports();
       while (report_index < sectors.size()) begin
         jeq_sector s = sectors[report_index];
@@ -846,7 +902,7 @@ package bhr_jeq_tb_pkg;
           report_index++;
           continue;
         end
-        if (!s.modeled || !s.closed) break;
+        if (!s.modeled) break;
         s.reported = 1;
         report_index++;
       end
@@ -897,6 +953,7 @@ package bhr_jeq_tb_pkg;
         s.close_cycle = cycle;
         s.fifo_full_seen = last_full_cycle >= s.first_cycle;
         out_index++;
+        learn_overflow(s);
       end
       advance_model();
       compare_beats(s);
@@ -1117,16 +1174,18 @@ package bhr_jeq_tb_pkg;
       if (word == RegStatus) begin
         logic [4:0] clear = 5'(wdata & mask);
         commit_reports(cycle);
-        if (report_pending() && (clear & 5'b11101) != 0) reports_uncertain = 1;
+        if (report_pending(cycle) && (clear & 5'b11101) != 0) reports_uncertain = 1;
         applied.status &= ~clear;
+        if (clear[StatusOverflow]) applied.status_open.delete();
         if (clear[StatusLost]) lost_clear_cycle = cycle;
         return;
       end
       if (word == RegCmd) begin
         if (strb[0] && wdata[0]) begin
           commit_reports(cycle);
-          if (report_pending()) reports_uncertain = 1;
+          if (report_pending(cycle)) reports_uncertain = 1;
           foreach (applied.counts[i]) applied.counts[i] = 0;
+          applied.count_open.delete();
           clear_cycle = cycle;
         end
         return;
@@ -1141,12 +1200,23 @@ package bhr_jeq_tb_pkg;
       rw_value[slot] = ((rw_value[slot] & ~mask) | (wdata & mask)) & RwMask[slot];
     endfunction
 
+    // A report comes at most REPORT_LIMIT cycles after the gate's last beat, whatever the output
+    // does, or in the cycle a test measured. A read shows it from the next cycle on.
+    function bit report_due(jeq_sector s, longint cycle);
+      if (s.report_known) return s.report_cycle < cycle;
+      return s.end_cycle + REPORT_LIMIT < cycle;
+    endfunction
+
+    function bit report_possible(jeq_sector s, longint cycle);
+      if (s.report_known) return s.report_cycle < cycle;
+      return s.ended && s.end_cycle < cycle;
+    endfunction
+
     // Reports that must have happened by now
     function void commit_reports(longint cycle);
       foreach (sectors[i]) begin
         jeq_sector s = sectors[i];
-        if (s.lost == 2 && s.reported && !s_applied(s) && s.close_cycle < cycle - REPORT_LAG)
-          apply_report(s);
+        if (s.lost == 2 && s.reported && !s_applied(s) && report_due(s, cycle)) apply_report(s);
       end
     endfunction
 
@@ -1159,18 +1229,65 @@ package bhr_jeq_tb_pkg;
         jeq_sector o = sectors[i];
         if (o.seq > s.seq) break;
         if (o.lost == 2 && o.reported && !s_applied(o)) begin
-          applied.report(o, o.overflowed);
+          report_into(applied, o);
           applied_flag[o.seq] = 1;
         end
       end
     endfunction
 
-    function bit report_pending();
+    // Reports that may or may not have happened by this cycle
+    function bit report_pending(longint cycle);
       foreach (sectors[i]) begin
         jeq_sector s = sectors[i];
-        if (s.lost != 1 && !s_applied(s)) return 1;
+        if (s.lost != 1 && !s_applied(s) && report_possible(s, cycle)) return 1;
       end
       return 0;
+    endfunction
+
+    // OVERFLOW flag of a sector that may have been reported. Its closing beat shows it. Before
+    // that the flag is known to be clear when the FIFO cannot have been full since the sector's
+    // first beat, because every data beat has entered by the report.
+    function bit overflow_known(jeq_sector s, output bit overflow);
+      overflow = 0;
+      if (s.closed) begin
+        overflow = s.out_user[$][FlagOverflow];
+        return 1;
+      end
+      return last_full_cycle < s.first_cycle;
+    endfunction
+
+    function void report_into(jeq_reg_state state, jeq_sector s);
+      bit overflow;
+      bit known = overflow_known(s, overflow);
+      state.report(s, known, overflow);
+    endfunction
+
+    // Give the flag of a closing beat to the applied state and to the reads that wait for it
+    function void learn_overflow(jeq_sector s);
+      bit overflow = s.out_user[$][FlagOverflow];
+      applied.learn(s, overflow);
+      for (int i = 0; i < deferred.size(); i++) begin
+        jeq_deferred_read d = deferred[i];
+        bit open = 0, matched = 0;
+        foreach (d.states[k]) begin
+          d.states[k].learn(s, overflow);
+          if (d.states[k].open_for(d.word)) open = 1;
+          else if (read_matches(d.states[k], d.word, d.rdata, d.lost_known, d.lost_bit))
+            matched = 1;
+        end
+        if (matched) reads_checked++;
+        else if (!open)
+          error($sformatf(
+                "read 0x%03h in cycle %0d: 0x%08h matches no state once the OVERFLOW flags are known",
+                d.word,
+                d.cycle,
+                d.rdata
+                ));
+        if (matched || !open) begin
+          deferred.delete(i);
+          i--;
+        end
+      end
     endfunction
 
     // Counts that first beats make
@@ -1232,9 +1349,12 @@ package bhr_jeq_tb_pkg;
     // state after some number of the reports that may have happened, in order
     function void check_report_read(longint cycle, int word, logic [31:0] rdata);
       jeq_reg_state trial;
+      jeq_reg_state open_states[$];
       jeq_sector candidates[$];
       logic [31:0] lost_bit;
       bit lost_known;
+      int first = -1;
+      bit settled = 0;
       if (reports_uncertain && (word == RegStatus || (word >= RegSectorCount &&
                                                       word <= RegClampCount))) begin
         reads_unchecked++;
@@ -1244,36 +1364,75 @@ package bhr_jeq_tb_pkg;
       lost_known = event_value(cycle, RegStatus, lost_bit);
       foreach (sectors[i]) begin
         jeq_sector s = sectors[i];
-        if (s.lost == 2 && s.modeled && !s_applied(s) && s.first_cycle < cycle)
-          candidates.push_back(s);
         if (s.lost == 0) break;
+        if (s.lost == 2 && s.reported && !s_applied(s) && report_possible(s, cycle))
+          candidates.push_back(s);
       end
+
+      // Try every number of reports, keeping the states that still wait on a flag
       trial = applied.copy();
       for (int k = 0; k <= candidates.size(); k++) begin
-        logic [31:0] value = trial.value(word);
-        logic [31:0] got = rdata;
-        if (word == RegStatus) begin
-          if (!lost_known) got[StatusLost] = 0;
-          else value[StatusLost] = lost_bit[0];
+        if (read_matches(trial, word, rdata, lost_known, lost_bit)) begin
+          if (first < 0) first = k;
+          if (!trial.open_for(word)) settled = 1;
+          else open_states.push_back(trial.copy());
         end
-        if (got === value) begin
-          for (int i = 0; i < k; i++) if (candidates[i].reported) apply_report(candidates[i]);
-          reads_checked++;
-          return;
-        end
-        if (k < candidates.size()) trial.report(candidates[k], candidates[k].overflowed);
+        if (k < candidates.size()) report_into(trial, candidates[k]);
       end
-      error($sformatf(
-            "read 0x%03h: 0x%08h matches no state between 0x%08h and 0x%08h",
-            word,
-            rdata,
-            applied.value(
-                word
-            ),
-            trial.value(
-                word
-            )
-            ));
+      if (first < 0) begin
+        error($sformatf(
+              "read 0x%03h: 0x%08h matches no state between 0x%08h and 0x%08h",
+              word,
+              rdata,
+              applied.value(
+                  word
+              ),
+              trial.value(
+                  word
+              )
+              ));
+        return;
+      end
+
+      // The fewest reports that match must have happened
+      if (first > 0) apply_report(candidates[first-1]);
+      if (settled) begin
+        reads_checked++;
+        return;
+      end
+      begin
+        jeq_deferred_read d = new();
+        d.cycle = cycle;
+        d.word = word;
+        d.rdata = rdata;
+        d.lost_known = lost_known;
+        d.lost_bit = lost_bit;
+        d.states = open_states;
+        deferred.push_back(d);
+        reads_deferred++;
+      end
+    endfunction
+
+    // Compare a read with a state. A flag that no closing beat has shown yet is left out, and a
+    // count that waits on flags must lie within the range they allow.
+    function bit read_matches(jeq_reg_state state, int word, logic [31:0] rdata, bit lost_known,
+                              logic [31:0] lost_bit);
+      logic [31:0] value = state.value(word);
+      logic [31:0] got = rdata;
+      if (word == RegStatus) begin
+        if (!lost_known) got[StatusLost] = 0;
+        else value[StatusLost] = lost_bit[0];
+        if (state.open_for(word)) begin
+          got[StatusOverflow]   = 0;
+          value[StatusOverflow] = 0;
+        end
+      end
+      if (word == RegOverflowCount && state.open_for(word)) begin
+        longint most = longint'(value) + state.count_open.size();
+        if ($isunknown(got)) return 0;
+        return got >= value && longint'(got) <= most;
+      end
+      return got === value;
     endfunction
 
     // Sectors left undecided when nothing more leaves were lost
@@ -1293,6 +1452,11 @@ package bhr_jeq_tb_pkg;
                 "sector %0d (tag %0d) never closed: %0d beats out", s.seq, s.tag, s.out_data.size()
                 ));
       end
+      if (deferred.size() > 0) begin
+        info($sformatf("%0d reads still wait on a closing beat", deferred.size()));
+        reads_unchecked += deferred.size();
+        deferred.delete();
+      end
     endfunction
 
     function bit drained(longint cycle);
@@ -1309,6 +1473,8 @@ package bhr_jeq_tb_pkg;
                sectors_checked, beats_checked, lost_seen, overflow_seen);
       $display("scoreboard: %0d register reads checked, %0d left unchecked mid-sector",
                reads_checked, reads_unchecked);
+      $display("scoreboard: %0d reads waited on a closing beat for their OVERFLOW flag",
+               reads_deferred);
       $display("scoreboard: %0d symbol latencies checked, worst %0d cycles", latency_checked,
                latency_worst);
     endfunction
@@ -1774,6 +1940,42 @@ package bhr_jeq_tb_pkg;
       scoreboard.settle();
     endtask
 
+    // What the testbench still waits for, for the watchdog's message
+    function void show_waits();
+      int open = 0;
+      jeq_sector first_open;
+      if (apb.queue.size() > 0)
+        $display(
+            "watchdog: %0d register accesses queued, the oldest a %0s of 0x%03h, pready %b",
+            apb.queue.size(),
+            apb.queue[0].write ? "write" : "read",
+            apb.queue[0].addr,
+            vif.pready
+        );
+      if (!source.idle())
+        $display(
+            "watchdog: the source holds beat %0d of its gate, %0d more gates queued",
+            source.beat,
+            source.queue.size()
+        );
+      foreach (scoreboard.sectors[i]) begin
+        jeq_sector s = scoreboard.sectors[i];
+        if (s.lost != 1 && !s.closed) begin
+          if (open == 0) first_open = s;
+          open++;
+        end
+      end
+      if (open > 0)
+        $display(
+            "watchdog: %0d sectors not closed, the oldest sector %0d with %0d beats out",
+            open,
+            first_open.seq,
+            first_open.out_data.size()
+        );
+      $display("watchdog: output ready %b, parked %b, hold %0d cycles", vif.m_axis_tready,
+               sink.parked, sink.hold_left);
+    endfunction
+
     // Read every register and tap; the scoreboard compares each read
     task read_all();
       logic [31:0] data;
@@ -1792,10 +1994,14 @@ package bhr_jeq_tb_pkg;
     string name;
     int min_sectors;
 
+    // Cycles the run may take, about four times the longest run measured over the seeds
+    longint cycle_budget;
+
     function void setup(virtual bhr_jeq_tb_if vif, string name, int unsigned seed);
       this.name = name;
       env = new(vif, name, seed);
       min_sectors = 1;
+      cycle_budget = DEFAULT_CYCLE_BUDGET;
     endfunction
 
     pure virtual task body();
@@ -1803,6 +2009,7 @@ package bhr_jeq_tb_pkg;
     task run();
       $display("test %s: start", name);
       env.start();
+      start_watchdog();
       env.apply_reset(4);
       body();
       env.drain();
@@ -1810,7 +2017,29 @@ package bhr_jeq_tb_pkg;
       finish();
     endtask
 
+    // End the run as failed once it passes its cycle budget, so that a block that stops
+    // answering fails in the simulator and not at the wall-clock limit. The budget is read in
+    // every cycle, so that body() can set it before its first wait.
+    task start_watchdog();
+      fork
+        begin
+          longint spent = 0;
+          while (spent < cycle_budget) begin
+            @(negedge env.vif.clk_i);
+            spent++;
+          end
+          $display("watchdog: test %s ran past its budget of %0d cycles", name, cycle_budget);
+          env.show_waits();
+          env.scoreboard.error($sformatf("the test ran past its budget of %0d cycles", cycle_budget
+                               ));
+          finish();
+          $finish;
+        end
+      join_none
+    endtask
+
     task finish();
+      $display("test %s: %0d cycles", name, env.cycle);
       env.scoreboard.summary();
       if (env.scoreboard.sectors_checked < min_sectors)
         env.scoreboard.error($sformatf(
@@ -1853,7 +2082,8 @@ package bhr_jeq_tb_pkg;
   // A few ordinary sectors
   class jeq_test_smoke extends jeq_test;
     virtual task body();
-      min_sectors = 3;
+      min_sectors  = 3;
+      cycle_budget = 5000;
       env.program_common(512);
       for (int i = 0; i < 3; i++) env.send_plan(env.plan());
       env.drain();
@@ -1865,7 +2095,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_sector_lengths extends jeq_test;
     virtual task body();
       int lengths[] = '{1, 2, 3, 5, 8, 17, 30, 70};
-      min_sectors = 14;
+      min_sectors  = 14;
+      cycle_budget = 14000;
       env.program_common(300);
       foreach (lengths[i]) env.send_noise(lengths[i]);
       for (int i = 0; i < 6; i++) begin
@@ -1884,7 +2115,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_full_length extends jeq_test;
     virtual task body();
       jeq_plan p;
-      min_sectors = 2;
+      min_sectors  = 2;
+      cycle_budget = 90000;
       env.program_common(DATA_LEN_MAX);
       env.write(RegRatio, ratio_of(1.0 + NominalRatio / 16777216.0 + 0.0005));
       p = env.plan();
@@ -1900,7 +2132,8 @@ package bhr_jeq_tb_pkg;
   // Read gates that end in acquisition, in the sync search and in the data
   class jeq_test_gate_ends extends jeq_test;
     virtual task body();
-      min_sectors = 9;
+      min_sectors  = 9;
+      cycle_budget = 6000;
       env.program_common(600);
       for (int i = 0; i < 9; i++) begin
         jeq_plan p = env.plan();
@@ -1919,7 +2152,8 @@ package bhr_jeq_tb_pkg;
   // The mark at each lane offset, and at the last position of the window
   class jeq_test_sync_lanes extends jeq_test;
     virtual task body();
-      min_sectors = 9;
+      min_sectors  = 9;
+      cycle_budget = 9000;
       env.program_common(200);
       for (int i = 0; i < 8; i++) begin
         jeq_plan p = env.plan();
@@ -1961,7 +2195,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       real ends[] = '{1.005, 1.24375};
       real offsets[] = '{0.002, -0.002, 0.0};
-      min_sectors = 11;
+      min_sectors  = 11;
+      cycle_budget = 12000;
       env.program_common(400);
       foreach (ends[i]) begin
         foreach (offsets[k]) begin
@@ -2026,7 +2261,8 @@ package bhr_jeq_tb_pkg;
           32'h003F_3F3F,
           32'h0
       };
-      min_sectors = 6;
+      min_sectors  = 6;
+      cycle_budget = 6500;
       env.program_common(300);
       foreach (skews[i]) begin
         env.write(RegSkew, skews[i]);
@@ -2040,7 +2276,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_stall_lost extends jeq_test;
     virtual task body();
       int stalls[] = '{1, 8, 63, 64, 65, 66, 200, 3000};
-      min_sectors = 10;
+      min_sectors  = 10;
+      cycle_budget = 38000;
       env.program_common(1200);
       foreach (stalls[i]) begin
         jeq_plan p = env.plan();
@@ -2069,7 +2306,8 @@ package bhr_jeq_tb_pkg;
       int offsets[] = '{100, 200, 150, 125, 175, 110};
       int low_sectors = 4;
       logic [31:0] data;
-      min_sectors = offsets.size();
+      min_sectors  = offsets.size();
+      cycle_budget = 12000;
       env.program_common(DataLen);
       foreach (offsets[i]) begin
         jeq_sector s;
@@ -2222,7 +2460,8 @@ package bhr_jeq_tb_pkg;
     endtask
 
     virtual task body();
-      min_sectors = 2 * SLOTS + 1;
+      min_sectors  = 2 * SLOTS + 1;
+      cycle_budget = 5000;
       scenario(1, 0);
       scenario(0, 1);
     endtask
@@ -2336,7 +2575,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       jeq_plan p;
       int old_even, new_even, old_odd, new_odd, beats, unused_old, unused_new;
-      min_sectors = 4 * SLOTS;
+      min_sectors  = 4 * SLOTS;
+      cycle_budget = 11000;
       env.program_common(DataLen);
       p = env.plan();
       p.data_bits = 400;
@@ -2377,7 +2617,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_back_to_back extends jeq_test;
     virtual task body();
       longint first, beats_before;
-      min_sectors = 6;
+      min_sectors  = 6;
+      cycle_budget = 7500;
       env.program_common(500);
       for (int i = 0; i < 6; i++) env.send_plan(env.plan());
       @(negedge env.vif.clk_i);
@@ -2399,7 +2640,8 @@ package bhr_jeq_tb_pkg;
   // Latency of every data symbol with the output ready
   class jeq_test_latency extends jeq_test;
     virtual task body();
-      min_sectors = 4;
+      min_sectors  = 4;
+      cycle_budget = 7000;
       env.program_common(800);
       for (int i = 0; i < 4; i++) begin
         jeq_plan p = env.plan();
@@ -2418,7 +2660,8 @@ package bhr_jeq_tb_pkg;
   // Writes of taps, ratio and gains while sectors run take effect from the next sector
   class jeq_test_apb_during extends jeq_test;
     virtual task body();
-      min_sectors = 8;
+      min_sectors  = 8;
+      cycle_budget = 14000;
       env.program_common(700);
       env.write(RegLms, 32'h0000_0404);
       for (int i = 0; i < 8; i++) begin
@@ -2467,7 +2710,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       jeq_plan p;
       real nominal = 1.0 + NominalRatio / 16777216.0;
-      min_sectors = 7;
+      min_sectors  = 7;
+      cycle_budget = 16000;
       env.program_common(1500);
       // Carry between sectors read at a small offset
       for (int i = 0; i < 3; i++) begin
@@ -2510,7 +2754,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_mode_switch extends jeq_test;
     virtual task body();
       int lengths[] = '{24, 25, 30, 33, 34, 35, 38, 39, 48, 96};
-      min_sectors = 10;
+      min_sectors  = 10;
+      cycle_budget = 9500;
       env.program_common(400);
       foreach (lengths[i]) begin
         env.write(RegLoopLen, lengths[i]);
@@ -2524,7 +2769,8 @@ package bhr_jeq_tb_pkg;
   class jeq_test_asym_targets extends jeq_test;
     virtual task body();
       logic [31:0] targets[] = '{32'h0006_1310, 32'h0005_0E10, 32'h0010_2010, 32'h0006_1310};
-      min_sectors = 8;
+      min_sectors  = 8;
+      cycle_budget = 9500;
       env.program_common(500);
       foreach (targets[i]) begin
         env.write(RegTarget, targets[i]);
@@ -2553,7 +2799,8 @@ package bhr_jeq_tb_pkg;
       int lengths[] = '{1, 2, 4, 5, 9};
       logic [31:0] lms[] = '{32'h0000_0400, 32'h0000_0004, 32'h0000_0900, 32'h0000_0C02};
       logic [31:0] data;
-      min_sectors = 20;
+      min_sectors  = 20;
+      cycle_budget = 52000;
       foreach (lms[m]) begin
         foreach (lengths[i]) begin
           jeq_plan p;
@@ -2594,7 +2841,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       logic [31:0] data;
       int addrs[] = '{'h034, 'h038, 'h03C, 'h058, 'h05C, 'h074, 'h0FC, 'h150, 'hFFC};
-      min_sectors = 5;
+      min_sectors  = 5;
+      cycle_budget = 26000;
 
       // Reset values and the map
       env.read_all();
@@ -2676,7 +2924,8 @@ package bhr_jeq_tb_pkg;
       jeq_apb_item read_item;
       bit held;
       int held_count;
-      min_sectors = 4;
+      min_sectors  = 4;
+      cycle_budget = 12000;
       env.program_common(600);
       for (int i = 0; i < 3; i++) begin
         jeq_plan p = env.plan();
@@ -2724,7 +2973,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       int sectors;
       if (!$value$plusargs("SECTORS=%d", sectors)) sectors = 40;
-      min_sectors = sectors / 2;
+      min_sectors  = sectors / 2;
+      cycle_budget = 20000 + 1800 * sectors;
       env.program_common(400);
       env.sink.stall_percent = 1;
       env.sink.stall_min = 1;
@@ -2787,27 +3037,13 @@ package bhr_jeq_tb_pkg;
 
   // Base of the tests that read each sector's report back and compare it with the model
   virtual class jeq_report_test extends jeq_test;
-    localparam int CycleBudget = 100000;
     bit polling;
+    bit poll_flags;
     int polls;
     bit closing_waited;
     int closings;
     int slot_closings[SLOTS];
     int slot_stalled[SLOTS];
-
-    // End the test as failed once it runs past its cycle budget, so that a block that never
-    // answers fails in the simulator instead of at the wall-clock limit
-    task start_watchdog();
-      fork
-        begin
-          env.wait_cycles(CycleBudget);
-          $display("watchdog: the test ran past %0d cycles", CycleBudget);
-          env.scoreboard.error($sformatf("the test ran past %0d cycles", CycleBudget));
-          finish();
-          $finish;
-        end
-      join_none
-    endtask
 
     // Read a register and compare the bits of mask with an expected value
     task expect_reg(int addr, logic [31:0] want, string what, output longint complete,
@@ -2870,8 +3106,10 @@ package bhr_jeq_tb_pkg;
     // Counters and sticky flags of every sector up to seq since reset
     task check_counts(int seq);
       longint complete;
+      logic [31:0] data;
       int miss = 0, truncated = 0, overflow = 0, lost = 0, clamp = 0;
       bit overflow_known = 1;
+      bit flag;
       logic [31:0] status = 0;
       for (int i = 0; i <= seq; i++) begin
         jeq_sector s = env.scoreboard.sectors[i];
@@ -2886,7 +3124,7 @@ package bhr_jeq_tb_pkg;
         miss += s.res.sync_miss;
         truncated += s.res.truncated;
         clamp += s.res.clamp;
-        if (s.closed) overflow += s.overflowed;
+        if (env.scoreboard.overflow_known(s, flag)) overflow += flag;
         else overflow_known = 0;
       end
       status[StatusSyncMiss] = miss > 0;
@@ -2899,22 +3137,29 @@ package bhr_jeq_tb_pkg;
       expect_reg(RegTruncatedCount, 32'(truncated), "TRUNCATED_COUNT", complete);
       expect_reg(RegClampCount, 32'(clamp), "CLAMP_COUNT", complete);
       expect_reg(RegLostCount, 32'(lost), "LOST_COUNT", complete);
+
+      // A flag that no closing beat has shown yet is compared by the scoreboard once it has
       if (overflow_known) begin
         expect_reg(RegOverflowCount, 32'(overflow), "OVERFLOW_COUNT", complete);
         expect_reg(RegStatus, status, "STATUS", complete);
-      end else expect_reg(RegStatus, status, "STATUS", complete, 32'h0F);
+      end else begin
+        env.read(RegOverflowCount, data);
+        expect_reg(RegStatus, status, "STATUS", complete, overflow > 0 ? 32'h1F : 32'h0F);
+      end
     endtask
 
-    // Read the readouts in turn while sectors run; the scoreboard matches every read against the
-    // reports that can have happened
+    // Read the readouts, or STATUS and OVERFLOW_COUNT when poll_flags is set, in turn while
+    // sectors run; the scoreboard matches every read against the reports that can have happened
     task start_polling();
       polling = 1;
       fork
         begin
-          int addrs[] = '{RegLastTag, RegSyncPos, RegSse, RegFinalFreq, RegFinalPhase};
+          int readouts[] = '{RegLastTag, RegSyncPos, RegSse, RegFinalFreq, RegFinalPhase};
+          int flags[] = '{RegStatus, RegOverflowCount};
           logic [31:0] data;
           while (polling) begin
-            env.read(addrs[polls%addrs.size()], data);
+            if (poll_flags) env.read(flags[polls%flags.size()], data);
+            else env.read(readouts[polls%readouts.size()], data);
             polls++;
           end
         end
@@ -2924,7 +3169,7 @@ package bhr_jeq_tb_pkg;
     task stop_polling();
       polling = 0;
       while (!env.apb.idle()) env.next_cycle();
-      $display("%0d readout reads while the sectors ran", polls);
+      $display("%0d %0s reads while the sectors ran", polls, poll_flags ? "flag" : "readout");
     endtask
 
     // Count the closing beats taken since reset and those that waited on a stalled output. The
@@ -3089,8 +3334,8 @@ package bhr_jeq_tb_pkg;
       jeq_plan p;
       jeq_stim stim;
       int points[6];
-      min_sectors = 18;
-      start_watchdog();
+      min_sectors  = 18;
+      cycle_budget = 18000;
 
       // Start after the power-on reset
       $display("after the power-on reset: two sectors that find their mark");
@@ -3202,8 +3447,8 @@ package bhr_jeq_tb_pkg;
     virtual task body();
       jeq_stim stim;
       int seq;
-      min_sectors = SLOTS * Laps;
-      start_watchdog();
+      min_sectors  = SLOTS * Laps;
+      cycle_budget = 28000;
       watch_closings();
       env.program_common(4);
       env.write(RegLoopLen, Acq);
@@ -3268,8 +3513,8 @@ package bhr_jeq_tb_pkg;
           env.sink.hold(200);
           env.wait_sent();
           s = env.scoreboard.sectors[seq];
-          wait_closed(s);
           check_report(seq);
+          wait_closed(s);
           if (!s.overflowed) env.scoreboard.error($sformatf("sector %0d did not overflow", seq));
         end else if (mode == 0) begin
           // Park until the report, then take every beat but the closing one and stall it
@@ -3368,8 +3613,8 @@ package bhr_jeq_tb_pkg;
       int tails[] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 12, 13, 14, 15, 24, 25, 26};
       int extras[] = '{DELAY_TRK, DELAY_TRK - 1, DELAY_TRK, DELAY_TRK - 1};
       int found = 0;
-      min_sectors = tails.size() + 2 * extras.size();
-      start_watchdog();
+      min_sectors  = tails.size() + 2 * extras.size();
+      cycle_budget = 16000;
       env.program_common(24);
       env.write(RegLoopLen, Acq);
       env.write(RegSyncCtrl, 32'h0020_0110);
@@ -3456,8 +3701,8 @@ package bhr_jeq_tb_pkg;
 
     virtual task body();
       int lengths[] = '{1, 7, 2, 12, 5, 3, 9, 4, 14, 6, 8, 11, 10, 13};
-      min_sectors = 2 * lengths.size() + 30;
-      start_watchdog();
+      min_sectors  = 2 * lengths.size() + 30;
+      cycle_budget = 10000;
       env.program_common(4);
 
       // Send gates of none to a dozen groups
@@ -3483,6 +3728,97 @@ package bhr_jeq_tb_pkg;
         env.scoreboard.error($sformatf("only %0d shortest sectors found their mark", found));
       if (decided == 0 || undecided == 0)
         env.scoreboard.error("the data symbols did not fall both before and in the last groups");
+    endtask
+  endclass
+
+  // STATUS and OVERFLOW_COUNT between the reports of sectors and the take of their closing beats
+  class jeq_test_overflow_status extends jeq_report_test;
+    localparam int LongData = 400;
+    localparam int ShortData = 200;
+
+    // From reset, send one gate, or two when second_len is not 0, behind a parked output, read
+    // the flags once the last report is due, then release the output. STATUS and OVERFLOW_COUNT
+    // must show every flag from the report on, and a clear of OVERFLOW in that window must hold
+    // after the closing beats.
+    task scenario(int first_len, int second_len, bit clear_in_window);
+      int lengths[$];
+      int first, held = 0, overflows = 0;
+      longint complete;
+      bit want[$];
+      lengths.push_back(first_len);
+      if (second_len > 0) lengths.push_back(second_len);
+      $display("%0s behind a parked output%0s", second_len > 0 ? $sformatf
+               ("sectors of %0d and %0d data symbols", first_len, second_len) : $sformatf
+               ("a sector of %0d data symbols", first_len),
+               clear_in_window ? ", OVERFLOW cleared before the closing beat" : "");
+      env.apply_reset(3);
+      env.program_common(first_len);
+      first = env.scoreboard.sectors.size();
+
+      // Send the gates and read the flags all the while
+      env.sink.parked = 1;
+      poll_flags = 1;
+      polls = 0;
+      start_polling();
+      foreach (lengths[i]) begin
+        env.write(RegDataLen, lengths[i]);
+        env.send_plan(env.plan());
+        env.wait_sent();
+      end
+      env.until_cycle(env.scoreboard.sectors[$].end_cycle + REPORT_LIMIT + 8);
+      stop_polling();
+      check_report(env.scoreboard.sectors.size() - 1);
+
+      // Nothing leaves, so a sector overflows when its data beats do not fit the space left
+      for (int i = first; i < env.scoreboard.sectors.size(); i++) begin
+        jeq_sector s = env.scoreboard.sectors[i];
+        int data_beats = s.modeled ? env.scoreboard.expected_beats(s) - 1 : 0;
+        expect_found(i);
+        want.push_back(held + data_beats > FIFO_BEATS);
+        overflows += want[$];
+        held = held + data_beats > FIFO_BEATS ? FIFO_BEATS : held + data_beats;
+        if (s.out_data.size() != 0)
+          env.scoreboard.error($sformatf("sector %0d left while the output was parked", i));
+      end
+
+      // Read the flags between the reports and the closing beats
+      expect_reg(RegStatus, 32'(overflows > 0) << StatusOverflow,
+                 "STATUS.OVERFLOW before the closing beats", complete, 32'h1 << StatusOverflow);
+      expect_reg(RegOverflowCount, 32'(overflows), "OVERFLOW_COUNT before the closing beats",
+                 complete);
+      if (env.scoreboard.sectors[first].closed)
+        env.scoreboard.error("a closing beat was taken before the reads of the flags");
+      if (clear_in_window) begin
+        env.write(RegStatus, 32'h1 << StatusOverflow);
+        expect_reg(RegStatus, 32'h0, "STATUS.OVERFLOW after its clear", complete,
+                   32'h1 << StatusOverflow);
+      end
+
+      // Release the output and check the closing beats and the flags after them
+      start_polling();
+      env.sink.parked = 0;
+      for (int i = first; i < env.scoreboard.sectors.size(); i++) begin
+        jeq_sector s = env.scoreboard.sectors[i];
+        wait_closed(s);
+        if (s.overflowed != want[i-first])
+          env.scoreboard.error(
+              $sformatf(
+              "sector %0d closed with OVERFLOW %0d, expected %0d", i, s.overflowed, want[i-first]));
+      end
+      stop_polling();
+      expect_reg(RegStatus, 32'(overflows > 0 && !clear_in_window) << StatusOverflow,
+                 "STATUS.OVERFLOW after the closing beats", complete, 32'h1 << StatusOverflow);
+      expect_reg(RegOverflowCount, 32'(overflows), "OVERFLOW_COUNT after the closing beats",
+                 complete);
+    endtask
+
+    virtual task body();
+      min_sectors  = 5;
+      cycle_budget = 9000;
+      scenario(LongData, 0, 0);
+      scenario(ShortData, 0, 0);
+      scenario(LongData, ShortData, 0);
+      scenario(LongData, 0, 1);
     endtask
   endclass
 
@@ -3514,6 +3850,7 @@ package bhr_jeq_tb_pkg;
       jeq_test_close_slots close_slots;
       jeq_test_short_tracking short_tracking;
       jeq_test_min_back_to_back min_back_to_back;
+      jeq_test_overflow_status overflow_status;
       case (name)
         "smoke": begin
           smoke = new();
@@ -3614,6 +3951,10 @@ package bhr_jeq_tb_pkg;
         "min_back_to_back": begin
           min_back_to_back = new();
           return min_back_to_back;
+        end
+        "overflow_status": begin
+          overflow_status = new();
+          return overflow_status;
         end
         default: return null;
       endcase
