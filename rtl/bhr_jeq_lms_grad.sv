@@ -113,16 +113,19 @@ module bhr_jeq_lms_grad
     end
   end
 
+  // Hold both enables low while the reset is asserted
+  // The reset can be low from power-up without an edge, and the flops behind the enables then keep
+  // their start state up to the first clock edge, where the RAM already checks for a collision.
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     bhr_ram_1r1w #(
         .DEPTH(RingDepth),
         .WIDTH($bits(group_u_t))
     ) u_ring (
         .clk_i  (clk_i),
-        .we_i   (in_group && write_bank == BankWidth'(bank)),
+        .we_i   (rst_ni && in_group && write_bank == BankWidth'(bank)),
         .waddr_i(hdr_i.index[BankWidth+:RingAddrWidth]),
         .wdata_i(u_i),
-        .re_i   (launch),
+        .re_i   (rst_ni && launch),
         .raddr_i(read_row[bank]),
         .rdata_o(ring_data[bank])
     );
