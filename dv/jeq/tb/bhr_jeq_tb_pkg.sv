@@ -12,6 +12,9 @@ package bhr_jeq_tb_pkg;
   // Drivers act on the falling edge, monitors sample this long after it
   localparam time SAMPLE_DELAY = 4;
 
+  // The reset input falls this long after time 0, ahead of the first rising edge
+  localparam time RESET_FALL_DELAY = 2;
+
   // Port-level limits of the specification
   localparam int RESET_GUARD_CYCLES = 2;
   localparam int LATENCY_LIMIT = 64;
@@ -1809,9 +1812,14 @@ package bhr_jeq_tb_pkg;
       freeze = $test$plusargs("FREEZE");
     endfunction
 
+    // Raise the reset input at time 0 and lower it before the first rising edge
+    // The design starts from a random state and its flops take the reset only on a falling edge
+    // of rst_ni. An input held low from time 0 left that state, and every enable it holds, in
+    // place up to the first clock edge.
     task start();
-      vif.rst_ni <= 0;
+      vif.rst_ni <= 1'b1;
       fork
+        #(RESET_FALL_DELAY) vif.rst_ni <= 1'b0;
         source.run();
         sink.run();
         apb.run();

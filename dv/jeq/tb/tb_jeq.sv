@@ -12,7 +12,9 @@ module tb_jeq;
 
   always #(HalfPeriod) clk = ~clk;
 
-  // The reset input starts low without an edge, so the flops take it at the first clock edge
+  // Let the flops take the reset before the quiet check starts
+  // The block's reset stays low from time 0 without an edge when its synchronizer starts at 0, and
+  // the flops then take it only at the first clock edge.
   logic checks_on = 1'b0;
   initial #(6 * HalfPeriod) checks_on = 1'b1;
 
