@@ -26,47 +26,47 @@ The figures below come from one run of each build on the RTL of this release. Sl
      - Slack (ps)
      - Worst path
    * - ``bhr_jeq_intake``
-     - 7,310
-     - 307
-     - Fill count into the sector queue
+     - 7,301
+     - 199
+     - Sector queue into itself
    * - ``bhr_jeq_timing``
-     - 17,882
-     - 139
-     - Loop state into the phase detector
+     - 17,112
+     - 124
+     - Viterbi decisions into the phase detector
    * - ``bhr_jeq_interp`` (two)
-     - 23,886
-     - 89
+     - 23,883
+     - 93
      - Interpolator taps into the sum
    * - ``bhr_jeq_fir``
-     - 29,148
-     - 126
-     - Products into the 8-bit output
+     - 28,675
+     - 116
+     - Coefficients into the products
    * - ``bhr_jeq_vit``
-     - 25,915
-     - 141
+     - 25,554
+     - 121
      - Branch costs into the compare gaps
    * - ``bhr_jeq_lms``
-     - 66,471
-     - 114
-     - Errors into the gradient sums
+     - 66,081
+     - 98
+     - APB select into the captured tap writes
    * - ``bhr_jeq_frame``
-     - 19,224
-     - 158
-     - Pair sums into the group sums of the SSE
+     - 19,132
+     - 125
+     - Squares into the pair sums of the SSE
    * - ``bhr_jeq_cfg``
-     - 15,898
-     - 260
-     - APB enable into a slot
+     - 15,907
+     - 160
+     - APB select into a slot
    * - ``bhr_jeq_csr``
-     - 3,086
-     - 198
-     - First beat into a counter
+     - 3,074
+     - 278
+     - APB select into a register
    * - Block
-     - 209,112
-     - 89
+     - 207,025
+     - 93
      - Interpolator taps into the sum
 
-The block has 29,575 registers and 28,464 um\ :sup:`2` of cells. The synthesizer's own estimate of the layout meets the clock with 192 ps to spare. The run took 170 s of wall time on two threads.
+The block has 29,575 registers and 28,256 um\ :sup:`2` of cells. The synthesizer's own estimate of the layout meets the clock with 188 ps to spare. The run took 113 s of wall time on two threads, on a machine that other runs shared.
 
 
 .. list-table:: Units alone, ``make synth TOP=<unit>``
@@ -98,9 +98,9 @@ The block has 29,575 registers and 28,464 um\ :sup:`2` of cells. The synthesizer
      - 3,780
      - 63
    * - ``bhr_jeq_lms``
-     - 61,532
+     - 63,144
      - 9,095
-     - -82
+     - -49
    * - ``bhr_jeq_frame``
      - 20,307
      - 5,190
@@ -118,12 +118,13 @@ Every row of both tables comes from one run of each build on the RTL of this rel
 
 Every unit meets the clock in the block. Alone, every unit but the LMS meets it. A unit alone is built for the full period without the fan-out and slew limits of the block, and sees the port budgets, the driving cell and the load of the constraints on every port, while the block is built for 80% of the period, so the two slacks of a unit differ.
 
-The LMS alone misses the clock by 81.9 ps in the timing report (1,686 ends), while the synthesizer's own estimate of the layout meets it with 147 ps to spare. Its failing ends fall in three groups:
+The LMS alone misses the clock by 49.2 ps in the timing report (499 ends), while the synthesizer's own estimate of the layout meets it with 191 ps to spare. Its failing ends fall in two groups:
 
-- ``tap_q`` (383 ends, -81.9 ps): the header from the input port through the sector-start, capture and due compares and the tap update.
-- ``u_grad/grad_3_q`` (151 ends, -71.7 ps): the stage-2 error word through the gradient products. One bit of ``err_2_q`` drives 85 loads, and the unit alone has no fan-out limit that would give it a buffer tree.
-- ``u_grad/queue_q`` (1,152 ends, -56.3 ps): the error input through the queue head onto ``cfg_slot_o``, whose output load the report puts on the small cell that drives it, and back into the queue.
+- ``tap_q`` (314 ends, -49.2 ps): the header from the input port through the sector-start, capture and due compares and the tap update.
+- ``u_grad`` (185 ends, -37.8 ps): the error input through the queue head onto ``cfg_slot_o``, whose output load the report puts on the small cell that drives it, and back into the queue.
 
-In the block the header and the error come from registers and ``cfg_slot_o`` carries no port load, and the LMS meets the clock by 114 ps. The timing loop alone has the next smallest margin (27 ps), from the FIR output into the phase detector.
+Before the ring's enables took the reset, the same build missed by 81.9 ps on 1,686 ends, with a third group on the stage-2 error word of the gradient products. The change adds one gate to each enable and touches none of these paths, so the difference comes from how the synthesizer built the rest of the unit.
+
+In the block the header and the error come from registers and ``cfg_slot_o`` carries no port load, and the LMS meets the clock by 98 ps. The timing loop alone has the next smallest margin (27 ps), from the FIR output into the phase detector.
 
 The configuration slots take about 16,000 cells, because each of the four read ports is a 16-to-1 multiplexer of the whole 174-bit configuration. The framing unit's registers are mostly the data queue of 66 beats and the closing queue of 16.

@@ -235,7 +235,7 @@ The limits are the specification's. Figures of the channel were measured on the 
 | Joint gain, both readers against the better reader alone, after LMS | at least 1.5 dB | 1.72 dB (11.51 dB against 9.79 dB) | `make jeq-accuracy-long` |
 | LMS from the reset taps, second sector against the MMSE taps | within 0.5 dB | 0.29 dB short (11.25 dB against 11.53 dB) | `make jeq-accuracy-long` |
 | Output SNR of the RTL against the double-precision model | within 0.3 dB | 0.01 dB at most with `[16, 32, 16]`, also over the 40 long sectors; a sector that slips loses more, as the model does | `make jeq-accuracy`, `make jeq-accuracy-long` |
-| Setup slack at 640 MHz, ASAP7 slow corner, whole block, after 25 ps of clock uncertainty | at least 0 | +88.8 ps, 209,112 cells, 29,575 registers | `make synth TOP=bhr_jeq` |
+| Setup slack at 640 MHz, ASAP7 slow corner, whole block, after 25 ps of clock uncertainty | at least 0 | +93.4 ps, 207,025 cells, 29,575 registers | `make synth TOP=bhr_jeq` |
 | Viterbi alone at 640 MHz (design review E4) | at least 0 | +63.2 ps, on a configuration input into the symbol costs, so the metric loop meets too | `make synth TOP=bhr_jeq_vit` |
 | Mutants of the equalizer's rows | every one killed, at most two waived | 30 rows: 24 killed, 2 waived as equivalent, 1 that does not build, 3 alive (see known issues); the 25 rows of the ten units without a survivor run in CI | `make mutants` |
 | Formal proofs | | both clamps of the timing loop by induction at full size; sample windows read only where written, bounded to 10 cycles at a 32-sample window; one sector out per sector in with its symbol count unless flagged, bounded to 17 cycles at reduced sizes; Viterbi metric spread and compare bounds by induction at 6-bit metrics | `make formal` |
@@ -254,5 +254,5 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The LMS has one cycle of its delay budget to spare: a register added on the path from the FIR through the Viterbi and the framing to the LMS would make an update late (its assertion `UpdateOnTime_A` fires), and D_lms would have to grow.
 - The random top-level test finds its mark in fewer than half of its sectors, because it also writes random sync windows, ratios and taps, so it checks data on fewer sectors than its name suggests.
 - The NumPy fixed-point model breaks Viterbi ties a symbol at a time where the specification does so a group at a time, so its dumps differ from the RTL in some sectors (*Measured figures*). The SystemVerilog transaction model follows the specification and is bit-exact with the RTL.
-- The worst paths of the timing, Viterbi and LMS units alone start at input ports with the 30% input budget, the driving cell and the route load of the constraints. The LMS synthesized alone (`make synth TOP=bhr_jeq_lms`) misses the clock by 81.9 ps in the timing report, on the header input into the tap update, on the stage-2 error word that drives 85 loads without a buffer tree, and on the error input through `cfg_slot_o` (*Equalizer synthesis*). Inside the whole block every unit meets the clock, the LMS by 114 ps.
+- The worst paths of the timing, Viterbi and LMS units alone start at input ports with the 30% input budget, the driving cell and the route load of the constraints. The LMS synthesized alone (`make synth TOP=bhr_jeq_lms`) misses the clock by 49.2 ps in the timing report, on the header input into the tap update and on the error input through `cfg_slot_o` (*Equalizer synthesis*). Inside the whole block every unit meets the clock, the LMS by 98 ps.
 - The output FIFO of the framing has 66 entries, and its read pointer indexes the entry array directly. Synthesis warns that a 7-bit index can pass the end of the array and leaves those reads open. The pointers wrap at 65, and an assertion (`PointersInRange_A`) checks that they never pass it.
