@@ -590,6 +590,25 @@ Outcomes
 
 A proved row names its proof in one of two forms. With ``equivalent at TOP from reset`` the runner calls ``make mutant-equiv`` in the mutant's folder. Synthesis builds TOP from the mutated RTL once, and the equivalence checker proves that netlist equal from reset both to the mutated RTL, which shows that synthesis kept the fault, and to the unchanged RTL, which shows that the fault does not reach the ports of TOP. With ``formal formal/mutants/ID.sby`` the runner runs that SymbiYosys harness, which holds the unchanged and the mutated module side by side and proves their outputs equal. The harness reads the mutated RTL from ``../../rtl`` and the unchanged RTL from ``../../rtl_orig``, both relative to the harness file. This form is used for units on which the equivalence checker was seen to fail. In both forms REASON says why the fault cannot be seen, and a proof that finds a difference, gives no answer or runs out of time fails the target.
 
+Outcomes of this release
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Block
+     - Rows
+     - Outcomes
+   * - Detector
+     - 44
+     - 42 killed. ``m021`` proved at ``bhr_ingress_intake`` by the equivalence checker (about 20 s), because ``parity_q`` is read only inside a sector and the beat that opens a sector loads it. ``m009`` proved by ``formal/mutants/m009.sby``, because its raised reset value lasts one cycle and reaches the intake only through a one-beat sector in the second cycle after reset, which the bank's initialization pass on the same reset holds off (task ``busy``). The checker found that difference at ``bhr_ingress_sched`` and ``bhr_ingress`` and gave no answer at ``bhr_ddnp``. None waived.
+   * - Equalizer
+     - 30
+     - 24 killed. ``m051`` proved at ``bhr_jeq_frame_sync`` and ``m063`` at ``bhr_jeq_lms`` by the equivalence checker. ``m062`` proved by ``formal/mutants/m062.sby`` (the zero-phase start reads the first period only for a filtered group, and no group is filtered before the first sector start loads it) and ``m064`` by ``formal/mutants/m064.sby`` (the slot of the output register is read only with a closing beat, which loads it from the close queue), where the checker gave no answer. ``m065`` waived by reasoning (see *Equalizer verification*, section *Mutants*). ``m056`` does not build.
+
+The harnesses assume only what their comments give: a reset in the first cycle, the registers without a reset powering up alike in both copies, and for ``m009`` the hold of the intake in the two cycles after reset, which its task ``busy`` proves of the bank, while the wiring of that hold in ``bhr_ddnp.sv`` is read, not proved. ``m062`` proves the header contract of the interpolator and the FIR that it assumes, with their wiring restated from ``bhr_jeq.sv``. Each harness names the registers of its units, so a new register makes its proof fail until the harness names it too. ``make mutants MUTANT_BLOCK=bhr_ddnp`` took 4 min 37 s with three jobs, and ``MUTANT_BLOCK=bhr_jeq`` 2 min 53 s, on a shared machine.
+
 Rows that changed
 ~~~~~~~~~~~~~~~~~
 

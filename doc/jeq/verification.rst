@@ -142,9 +142,9 @@ The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`
      - Rows
    * - Killed
      - 24
+   * - Proved equivalent
+     - ``m051`` (the sync position's reset value) and ``m063`` (a one-bit cast in the LMS's count of captured sets, which the sum widens again), by the equivalence checker at ``bhr_jeq_frame_sync`` and ``bhr_jeq_lms``; ``m062`` (the reset value of the timing loop's first period) and ``m064`` (the slot of a data beat in the output register), by the harnesses ``formal/mutants/m062.sby`` and ``formal/mutants/m064.sby``
    * - Waived as equivalent
-     - ``m051`` (the sync position's reset value) and ``m064`` (the slot of a data beat in the output register), with the reasons in the table
+     - ``m065`` (the fields that the Viterbi leaves unset in a record), with the reason in the table. The reason is argued from the readers of each field and from the assertion ``UndecidedOnlyAtEnd_A``, not proved. A run of the equivalence checker at ``bhr_jeq`` was stopped after 34 minutes without a verdict, and a composed proof over the Viterbi and its readers was not finished.
    * - Does not build
      - ``m056``, which assigns an inverted state to an enum. ``make mutants`` accepts it only while its build fails.
-   * - Survived
-     - ``m062`` (the reset value of the timing loop's first period), ``m063`` (a 1-bit cast in the LMS's count of captured sets, which the 3-bit sum widens again) and ``m065`` (the fields that the Viterbi leaves unused in a record). All three look equivalent, but none has a test, a proof or a waiver yet.
