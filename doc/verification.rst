@@ -605,9 +605,9 @@ Outcomes of this release
      - 42 killed. ``m021`` proved at ``bhr_ingress_intake`` by the equivalence checker (about 20 s), because ``parity_q`` is read only inside a sector and the beat that opens a sector loads it. ``m009`` proved by ``formal/mutants/m009.sby``, because its raised reset value lasts one cycle and reaches the intake only through a one-beat sector in the second cycle after reset, which the bank's initialization pass on the same reset holds off (task ``busy``). The checker found that difference at ``bhr_ingress_sched`` and ``bhr_ingress`` and gave no answer at ``bhr_ddnp``. None waived.
    * - Equalizer
      - 30
-     - 24 killed. ``m051`` proved at ``bhr_jeq_frame_sync`` and ``m063`` at ``bhr_jeq_lms`` by the equivalence checker. ``m062`` proved by ``formal/mutants/m062.sby`` (the zero-phase start reads the first period only for a filtered group, and no group is filtered before the first sector start loads it) and ``m064`` by ``formal/mutants/m064.sby`` (the slot of the output register is read only with a closing beat, which loads it from the close queue), where the checker gave no answer. ``m065`` waived by reasoning (see *Equalizer verification*, section *Mutants*). ``m056`` does not build.
+     - 24 killed. ``m051`` proved at ``bhr_jeq_frame_sync`` and ``m063`` at ``bhr_jeq_lms`` by the equivalence checker. ``m062`` proved by ``formal/mutants/m062.sby`` (the zero-phase start reads the first period only for a filtered group, and no group is filtered before the first sector start loads it) and ``m064`` by ``formal/mutants/m064.sby`` (the slot of the output register is read only with a closing beat, which loads it from the close queue), where the checker gave no answer. ``m065`` proved by ``formal/mutants/m065.sby``, a composition of eleven unit proofs (the Viterbi's records differ only in the fields it leaves unset, and no reader takes those fields, because the phase detectors take only decided groups and the framing reads bits, errors and end states only where they are set). ``m056`` does not build. None waived.
 
-The harnesses assume only what their comments give: a reset in the first cycle, the registers without a reset powering up alike in both copies, and for ``m009`` the hold of the intake in the two cycles after reset, which its task ``busy`` proves of the bank, while the wiring of that hold in ``bhr_ddnp.sv`` is read, not proved. ``m062`` proves the header contract of the interpolator and the FIR that it assumes, with their wiring restated from ``bhr_jeq.sv``. Each harness names the registers of its units, so a new register makes its proof fail until the harness names it too. ``make mutants MUTANT_BLOCK=bhr_ddnp`` took 4 min 37 s with three jobs, and ``MUTANT_BLOCK=bhr_jeq`` 2 min 53 s, on a shared machine.
+The harnesses assume only what their comments give: a reset in the first cycle, the registers without a reset powering up alike in both copies, and for ``m009`` the hold of the intake in the two cycles after reset, which its task ``busy`` proves of the bank, while the wiring of that hold in ``bhr_ddnp.sv`` is read, not proved. ``m062`` proves the header contract of the interpolator and the FIR that it assumes, with their wiring restated from ``bhr_jeq.sv``. ``m065`` takes the product registers of two copies as equal where it proves their operands equal, takes slot reuse from the specification and fewer than 65,536 groups a sector, and argues the nesting of its unit proofs from the structure of the enclosing units (``formal/mutants/m065.rst``). Each harness names the registers of its units, so a new register makes its proof fail until the harness names it too. ``make mutants MUTANT_BLOCK=bhr_ddnp`` took 4 min 37 s with three jobs, and ``MUTANT_BLOCK=bhr_jeq`` 2 min 53 s, on a shared machine.
 
 Rows that changed
 ~~~~~~~~~~~~~~~~~

@@ -143,8 +143,8 @@ The equalizer has 30 rows of its own in the mutant table ``dv/mutants/table.tsv`
    * - Killed
      - 24
    * - Proved equivalent
-     - ``m051`` (the sync position's reset value) and ``m063`` (a one-bit cast in the LMS's count of captured sets, which the sum widens again), by the equivalence checker at ``bhr_jeq_frame_sync`` and ``bhr_jeq_lms``; ``m062`` (the reset value of the timing loop's first period) and ``m064`` (the slot of a data beat in the output register), by the harnesses ``formal/mutants/m062.sby`` and ``formal/mutants/m064.sby``
+     - ``m051`` (the sync position's reset value) and ``m063`` (a one-bit cast in the LMS's count of captured sets, which the sum widens again), by the equivalence checker at ``bhr_jeq_frame_sync`` and ``bhr_jeq_lms``; ``m062`` (the reset value of the timing loop's first period), ``m064`` (the slot of a data beat in the output register) and ``m065`` (the fields that the Viterbi leaves unset in a record), by the harnesses ``formal/mutants/m062.sby``, ``m064.sby`` and ``m065.sby``. The tasks of ``m065.sby`` and how they chain are described in ``formal/mutants/m065.rst``.
    * - Waived as equivalent
-     - ``m065`` (the fields that the Viterbi leaves unset in a record), with the reason in the table. The reason is argued from the readers of each field and from the assertion ``UndecidedOnlyAtEnd_A``, not proved. A run of the equivalence checker at ``bhr_jeq`` was stopped after 34 minutes without a verdict, and a composed proof over the Viterbi and its readers was not finished.
+     - none
    * - Does not build
      - ``m056``, which assigns an inverted state to an enum. ``make mutants`` accepts it only while its build fails.

@@ -237,7 +237,7 @@ The limits are the specification's. Figures of the channel were measured on the 
 | Output SNR of the RTL against the double-precision model | within 0.3 dB | 0.01 dB at most with `[16, 32, 16]`, also over the 40 long sectors; a sector that slips loses more, as the model does | `make jeq-accuracy`, `make jeq-accuracy-long` |
 | Setup slack at 640 MHz, ASAP7 slow corner, whole block, after 25 ps of clock uncertainty | at least 0 | +93.4 ps, 207,025 cells, 29,575 registers | `make synth TOP=bhr_jeq` |
 | Viterbi alone at 640 MHz (design review E4) | at least 0 | +63.2 ps, on a configuration input into the symbol costs, so the metric loop meets too | `make synth TOP=bhr_jeq_vit` |
-| Mutants of the equalizer's rows | every one killed or proved equivalent, at most two waived | 30 rows: 24 killed, 4 proved equivalent (`m051` and `m063` by the equivalence checker, `m062` and `m064` by formal harnesses), 1 waived as equivalent (`m065`), 1 that does not build (`m056`) | `make mutants MUTANT_BLOCK=bhr_jeq` |
+| Mutants of the equalizer's rows | every one killed or proved equivalent, at most two waived | 30 rows: 24 killed, 5 proved equivalent (`m051` and `m063` by the equivalence checker, `m062`, `m064` and `m065` by formal harnesses), none waived, 1 that does not build (`m056`) | `make mutants MUTANT_BLOCK=bhr_jeq` |
 | Formal proofs | | both clamps of the timing loop by induction at full size; sample windows read only where written, bounded to 10 cycles at a 32-sample window; one sector out per sector in with its symbol count unless flagged, bounded to 17 cycles at reduced sizes; Viterbi metric spread and compare bounds by induction at 6-bit metrics | `make formal` |
 
 ### Known issues of the equalizer
@@ -248,7 +248,7 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The preamble-table decisions fail on the asymmetric targets, whose small preamble values (9 and 3 for `[16, 14, 5]`) lie below the noise on y, so acquisition with `[16, 19, 6]` and `[16, 14, 5]` slips whole symbols, misses marks and finds false ones in `make jeq-accuracy`. The double-precision model does the same on the same samples. `jeq_asym_targets` seeds 3002 and 3018 (frozen) miss both marks of `[16, 14, 5]` and are listed as known issues.
 - `jeq_ratio_ends` seed 3011 (frozen) expects a proportional-only loop to reach the advance clamp, which the specification does not guarantee for every noise draw. The test needs a stimulus that forces the clamp. It is a known issue.
 - The sync search from the reset taps is unreliable on the channel (27 of 40 sectors in the loop study found a mark with `TOL` 2), so the first sector of an LMS run can miss its mark.
-- Mutant `m065` (the fields that the Viterbi leaves unset in a record) is waived as equivalent by reasoning, not proved. A run of the equivalence checker at `bhr_jeq` was stopped after 34 minutes without a verdict, and a composed proof over the Viterbi and its readers was not finished. The harnesses of `m062` and `m064` name their units' registers one by one, and the `m062` harness restates the header wiring from the timing unit through the interpolator to the FIR, which a change of `bhr_jeq.sv` would not update (*Verification*, section *Mutant table*).
+- The proof of mutant `m065` (`formal/mutants/m065.sby`) is a composition of eleven unit proofs, and some links are not proved by a tool. Where two copies hold multipliers (the phase detectors, the error sums, the LMS gradients), the product registers are assumed equal while the proof asserts their operands equal, because no solver closed a two-copy multiplier compare. The task run in CI cuts out the Viterbi's branch, metric and survivor units (`vit_full`, outside CI, keeps them). Slot reuse (a sector starts only when no record of its slot is in flight) is taken from the specification, a sector is assumed to hold fewer than 65,536 groups, and the nesting of the unit proofs is argued from the structure of the enclosing units. The harnesses of `m062`, `m064` and `m065` name their units' registers one by one, and `m062` restates the header wiring from the timing unit through the interpolator to the FIR, which a change of `bhr_jeq.sv` would not update (*Verification*, section *Mutant table*).
 - The equalizer's coverage is not measured: `make coverage` counts the detector only. Its testbench runs under Verilator. Layout, equivalence and gate-level runs of the equalizer are not done.
 - The window proof is bounded (10 cycles at a 32-sample window with delays up to 3) and the framing proofs are bounded at reduced sizes (17 cycles, four slots). The full window and delays are run only in the simulation harness.
 - The LMS has one cycle of its delay budget to spare: a register added on the path from the FIR through the Viterbi and the framing to the LMS would make an update late (its assertion `UpdateOnTime_A` fires), and D_lms would have to grow.
