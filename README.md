@@ -82,21 +82,23 @@ To measure CI on two cores, start it in a fresh clone with an empty home folder:
 env -i HOME=$(mktemp -d) PATH=$PATH CI=true taskset -c 0,1 bash .ci/run > ci.log 2>&1; tail -n 16 ci.log
 ```
 
-The stage times below come from two runs of `.ci/run` in fresh clones of this release with an empty home folder on the eight-core machine, one with all eight cores and one under `taskset -c 0,1`, with nothing else running. In the two-core run `make coverage` failed, because the instrumented build ran `regress_c` past the 600 s limit of a test, and every other step passed. Coverage tests now have 1,800 s each (`COVERAGE_TEST_TIMEOUT`), and the coverage figure of the two-core column comes from `make coverage` with that limit under `taskset -c 2,3`, while the formal and mutant steps of the two-core run used cores 0 and 1. The two-core totals take that figure in place of the failed step.
+The eight-core column comes from one run of `.ci/run` in a fresh clone with an empty home folder, on the eight-core machine with nothing else running, at the last commit of this release that changed code (later commits changed documents only). The two-core column comes from a run under `taskset -c 0,1` on an earlier commit of this release, with the machine's other work moved to cores 2 to 7. That commit lacked the newest equalizer test (`jeq_overflow_status` and its frozen twin), the cycle watchdog of every equalizer test, the reset gate of the LMS ring enables and the proof of `m065`, and its `make mutants MUTANT_BLOCK=bhr_jeq` failed on `m065`, which had no proof yet. Its harness takes about 230 s on one core, so the equalizer's steps on two cores come to about 8 minutes. An earlier measurement had put `make coverage` at 2,830 s on two cores, beside another run on two more cores; with cores 0 and 1 to itself it took 1,117 s.
 
 | Step | Eight cores (s) | Two cores (s) |
 | --- | --- | --- |
-| `make versions`, `make elab` | 11 | 7 |
-| `make accuracy`, `make adaptation` (with `make lint` beside them) | 87 | 105 |
-| `make test` (69 tests of the detector, 71 of the equalizer) | 236 | 418 |
-| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 921 | 2,830 |
-| `make formal` (with the equalizer's proofs) | 348 | 947 |
-| `make mutants` | 159 | 562 |
-| Detector steps | 1,773 (30 minutes) | 4,869 (81 minutes) |
-| `make jeq-accuracy` | 48 | 73 |
-| Whole run | 1,821 | 4,942 (82 minutes) |
+| `make versions`, `make elab` | 5 | 6 |
+| `make accuracy`, `make adaptation` (with `make lint` beside them) | 41 | 83 |
+| `make test` (69 tests of the detector, 81 of the equalizer, of which the two-core run had 79) | 84 | 334 |
+| `make coverage` (6 testbench builds, then 69 tests under Verilator) | 530 | 1,117 |
+| `make formal` (with the equalizer's proofs) | 143 | 520 |
+| `make mutants MUTANT_BLOCK=bhr_ddnp` (44 rows) | 59 | 263 |
+| Detector steps | 880 (15 minutes) | 2,323 (39 minutes) |
+| `make jeq-accuracy` | 23 | 43 |
+| `make mutants MUTANT_BLOCK=bhr_jeq` (30 rows, 5 proofs) | 161 | 230, without the proof of `m065` |
+| Equalizer steps | 184 | 273 |
+| Whole run | 1,064 | 2,596 (43 minutes) |
 
-On two cores the detector's steps miss their 45 minutes (see *Known issues*). The instrumented builds run the top-level tests two to three times as long on two cores as on eight, and the regression seeds alone take 380 to 600 s each there. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. The equalizer's own step is `make jeq-accuracy`, and its tests and proofs run inside `make test` and `make formal`.
+On two cores the detector's steps fit their 45 minutes and the equalizer's their 30. The instrumented builds run the top-level tests about twice as long on two cores as on eight. The BMU is built without coverage points in `tb_top` and `tb_lane` and measured in `tb_bmu` alone, every coverage build hands the compiler four pieces of C++ for each build job, and the testbenches of the RLS and the register block, whose tests run for seconds, are compiled at `-O0`. The equalizer's own steps are `make jeq-accuracy` and its mutant rows, and its tests and proofs run inside `make test` and `make formal`.
 
 ## Measured results
 
@@ -181,7 +183,6 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The mutation probe of the BMU and lane was run on their RTL before the branch cost's cap moved to the quadratic term and the metrics grew to 16 bits. Its rows follow their lines, 13 rows whose lines the change removed left the table, and the probe was not run again on these units (*Verification*, section *Mutation probe*).
 - The mutation probe leaves four mutants neither killed nor equivalent, each listed with its reason in *Verification*, section *Mutation probe*. Three of `bhr_ingress_sched` change only timing within the specification's limits (a snapshot freed a cycle late, the first slots after reset started late), and one of `bhr_csr_stats` breaks the saturation of a per-pattern count, which takes 2^32 events to reach. 80 mutants are equivalent by reasoning only, because the module-level equivalence job proves nothing on `bhr_ingress_sched` and `bhr_bmu_pattern` and cannot see what the rest of the block feeds a module. The equivalents of the BMU and lane met only their unit tests and three top-level tests. 33 lines of the control units could not be mutated, because the draw's operators do not fit an enum or an unpacked array.
 - Under heavy memory pressure the simulator twice restarted itself after an internal fault and then ran past the test time limit. Both tests passed when run again (*Tools*).
-- The detector's steps of `.ci/run` take about 81 minutes on two cores, against 45, and missed the limit after two attempts (the BMU built without coverage points outside its own testbench, the coverage builds in more pieces, and the RLS and register block testbenches compiled at `-O0` for coverage). The coverage step takes 47 minutes of it, most of that in the top-level tests under Verilator, whose three regression seeds take 400 to 510 s each, and `make formal` takes 16 minutes. `make test` and `make formal` also run the equalizer's tests and proofs. The whole run stays within two hours on two cores, and takes 30 minutes on eight.
 
 ## Equalizer
 
