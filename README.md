@@ -178,6 +178,7 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The candidate proof takes the gap to the next erasure from its contract, and the bank proof assumes the contract of its neighbours (for example that the in-flight signal covers every write-back).
 - The merge's descriptor FIFO would overflow if one lane handed empty descriptors on consecutive cycles. The ingress always spaces slots 64 cycles apart, and an assertion (`DescSpacing_A`) checks it, but the merge does not guard against it in logic.
 - Coverage is counted by Verilator, which does not count an arm that ends in `return`. Those arms are excluded and were shown to run by planted changes. An exclusion is checked against a fragment of its first and last line only, so an edit inside a range goes unnoticed. lcov counts every point on a line that holds more than one as a branch, and none alone on its line, so a `case` item on a line of its own is counted as a line only (*Verification*, section *Coverage*). The BMU's lines and branches come from its unit testbench alone.
+- A random start state can leave the block's reset low from time 0 with no falling edge, when the reset synchronizer starts at 0, so the flops take the reset only at the first clock edge. The equalizer's LMS ring was found firing its collision assertion at that edge and now holds its enables low in reset. The detector was not checked for the same case.
 - The proof of mutant `m009` holds the ingress's input back for the first two cycles after reset, because in `bhr_ddnp` that hold is the bank's initialization pass on the same reset. A second task proves the bank busy in those cycles, but the wiring of the bank's busy signal to the ingress hold is read from `bhr_ddnp.sv`, not proved. The harness also takes the two ingress registers without a reset to power up alike in both copies (*Verification*, section *Mutant table*).
 - The harnesses of the mutant proofs name the registers of their units one by one, so a register added to such a unit makes its proof fail until the harness names it too. Two rows (`m006`, `m049`) have code that also stands on another line of their file, so the runner finds them only at their recorded line.
 - The mutation probe of the BMU and lane was run on their RTL before the branch cost's cap moved to the quadratic term and the metrics grew to 16 bits. Its rows follow their lines, 13 rows whose lines the change removed left the table, and the probe was not run again on these units (*Verification*, section *Mutation probe*).
@@ -249,6 +250,7 @@ Each line is a missed target, a part of the work not done, or a weakness found d
 - The preamble-table decisions fail on the asymmetric targets, whose small preamble values (9 and 3 for `[16, 14, 5]`) lie below the noise on y, so acquisition with `[16, 19, 6]` and `[16, 14, 5]` slips whole symbols, misses marks and finds false ones in `make jeq-accuracy`. The double-precision model does the same on the same samples. `jeq_asym_targets` seeds 3002 and 3018 (frozen) miss both marks of `[16, 14, 5]` and are listed as known issues.
 - `jeq_ratio_ends` seed 3011 (frozen) expects a proportional-only loop to reach the advance clamp, which the specification does not guarantee for every noise draw. The test needs a stimulus that forces the clamp. It is a known issue.
 - The sync search from the reset taps is unreliable on the channel (27 of 40 sectors in the loop study found a mark with `TOL` 2), so the first sector of an LMS run can miss its mark.
+- In the equalizer's scoreboard, a `STATUS` or counter clear that meets a report which may still be pending turns off the check of later reads of those registers until the next reset (30 reads of `jeq_registers` go unchecked). Some seeds of the regression fail the stimulus checks of their own test rather than a check of the design (`jeq_first_sectors` 2003, `jeq_min_back_to_back` 2005, `jeq_random` 5091 frozen).
 - The proof of mutant `m065` (`formal/mutants/m065.sby`) is a composition of eleven unit proofs, and some links are not proved by a tool. Where two copies hold multipliers (the phase detectors, the error sums, the LMS gradients), the product registers are assumed equal while the proof asserts their operands equal, because no solver closed a two-copy multiplier compare. The task run in CI cuts out the Viterbi's branch, metric and survivor units (`vit_full`, outside CI, keeps them). Slot reuse (a sector starts only when no record of its slot is in flight) is taken from the specification, a sector is assumed to hold fewer than 65,536 groups, and the nesting of the unit proofs is argued from the structure of the enclosing units. The harnesses of `m062`, `m064` and `m065` name their units' registers one by one, and `m062` restates the header wiring from the timing unit through the interpolator to the FIR, which a change of `bhr_jeq.sv` would not update (*Verification*, section *Mutant table*).
 - The equalizer's coverage is not measured: `make coverage` counts the detector only. Its testbench runs under Verilator. Layout, equivalence and gate-level runs of the equalizer are not done.
 - The window proof is bounded (10 cycles at a 32-sample window with delays up to 3) and the framing proofs are bounded at reduced sizes (17 cycles, four slots). The full window and delays are run only in the simulation harness.
