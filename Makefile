@@ -119,7 +119,7 @@ help:
 	@echo "  coverage    the detector's tests under Verilator: lines, branches and cover points"
 	@echo "  formal      the proofs of formal/*.sby but those named *_full, then their harnesses"
 	@echo "  formal-full every proof of formal/*.sby, then the harnesses (not in CI)"
-	@echo "  mutants     every row of the mutant table, or the rows of MUTANT_UNITS"
+	@echo "  mutants     every row of the mutant table, or those of MUTANT_BLOCK or MUTANT_UNITS"
 	@echo "  probe       mutation probe of the control units (PROBE_ARGS, not in CI)"
 	@echo "  study       the detector study"
 	@echo "  accuracy    accuracy and erasure figures of the RTL (ACCURACY_ARGS)"
