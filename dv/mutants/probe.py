@@ -200,12 +200,7 @@ def baseline(tests, sim, jobs, timeout):
         return times
     print(f"Baseline: {len(missing)} tests on the unchanged design ({sim})")
     folder = WORK / "baseline"
-    if folder.exists():
-        shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-    shutil.copytree("rtl", folder / "rtl")
-    for entry in run.SHARED:
-        os.symlink(os.path.relpath(Path(entry).resolve(), folder), folder / entry)
+    run.fresh_copy(folder)
     broken = []
 
     def check(test):

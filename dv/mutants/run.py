@@ -52,18 +52,19 @@ def read_table(path):
     return rows
 
 
-def share(folder):
+def fresh_copy(folder):
+    """Make a folder that holds its own copy of rtl/ and links to the shared entries."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree("rtl", folder / "rtl")
     for entry in SHARED:
         os.symlink(os.path.relpath(Path(entry).resolve(), folder), folder / entry)
 
 
 def prepare(row, folder):
     """Copy rtl/ into the mutant folder and apply the change, or return why not."""
-    if folder.exists():
-        shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-    shutil.copytree("rtl", folder / "rtl")
-    share(folder)
+    fresh_copy(folder)
 
     target = folder / row["file"]
     if not target.is_file():
@@ -235,10 +236,7 @@ def main():
     if baseline.exists():
         shutil.rmtree(baseline)
     for test in tests:
-        folder = baseline / test
-        folder.mkdir(parents=True)
-        shutil.copytree("rtl", folder / "rtl")
-        share(folder)
+        fresh_copy(baseline / test)
     broken = []
     durations = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
